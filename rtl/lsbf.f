@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/lsbf_delay.v
+rtl/lsbf_cmul.v
+rtl/lsbf_top.v

@@ -1,0 +1,137 @@
+// Landshut-BF shared widths and fields
+
+`ifndef LSBF_DEFS_VH
+`define LSBF_DEFS_VH
+
+// Sample and coefficient formats
+`define LSBF_SAMPLE_W 16
+`define LSBF_CPLX_W 32
+`define LSBF_COEF_W 18
+`define LSBF_COEF_CPLX_W 36
+`define LSBF_DC_W 16
+`define LSBF_GAIN_W 18
+`define LSBF_GAIN_FRAC 16
+`define LSBF_SKEW_W 4
+`define LSBF_SKEW_MAX 8
+`define LSBF_SHIFT_W 5
+`define LSBF_ACC_W 44
+`define LSBF_ROT_IN_W 18
+`define LSBF_ROT_IN_CPLX_W 36
+`define LSBF_SINCOS_W 18
+`define LSBF_SINCOS_AMP 131071
+`define LSBF_TID_W 16
+`define LSBF_ROT_SHIFT 19
+`define LSBF_CNT_W 16
+
+// Time base
+`define LSBF_TS_W 64
+`define LSBF_FRAME_LEN_W 32
+
+// NCO
+`define LSBF_PHASE_W 32
+`define LSBF_FREQ_W 32
+`define LSBF_FREQ_FRAC_W 24
+`define LSBF_FREQ_EXT_W 56
+`define LSBF_RATE_W 32
+`define LSBF_CORDIC_ANGLE_W 24
+`define LSBF_CORDIC_ITER 20
+`define LSBF_CORDIC_XY_W 25
+`define LSBF_CORDIC_GUARD 6
+`define LSBF_CORDIC_X0 5093968
+
+// Receive pipeline, cycles per unit (fixed for every build)
+`define LSBF_LAT_INGEST 6
+`define LSBF_LAT_SKEW 1
+`define LSBF_LAT_COMB 14
+`define LSBF_LAT_ROT 5
+`define LSBF_LAT_OUT 2
+`define LSBF_LAT_RX 28
+
+// Stage positions: the cycle, relative to a sample's tag, in which a stage
+// uses the beam state for that sample
+`define LSBF_POS_COMB_IN 7
+`define LSBF_POS_COEF 7
+`define LSBF_POS_SHIFT 19
+`define LSBF_POS_ROT 21
+`define LSBF_POS_MAP 26
+
+// Timed commands
+`define LSBF_APPLY_LEAD 16
+`define LSBF_D_MIN 20
+`define LSBF_D_LOAD 17
+`define LSBF_GUARD_LEN 64
+`define LSBF_QUEUE_DEPTH 16
+`define LSBF_QUEUE_CNT_W 5
+`define LSBF_RST_LEN 16
+
+// Command kinds
+`define LSBF_KIND_W 2
+`define LSBF_KIND_SWAP 2'd0
+`define LSBF_KIND_NCO 2'd1
+`define LSBF_KIND_MAP 2'd2
+`define LSBF_KIND_RSVD 2'd3
+
+// Command sources
+`define LSBF_SRC_SW 2'd0
+`define LSBF_SRC_HO 2'd1
+`define LSBF_SRC_TRK 2'd2
+
+// Refusal reasons
+`define LSBF_REASON_W 3
+`define LSBF_REASON_NONE 3'd0
+`define LSBF_REASON_LATE 3'd1
+`define LSBF_REASON_FULL 3'd2
+`define LSBF_REASON_SWAP 3'd3
+`define LSBF_REASON_INVALID 3'd4
+
+// Beam map word: rx map, rx enables, tx map, tx enables
+`define LSBF_MAP_W 28
+`define LSBF_MAP_RX_MAP 7:0
+`define LSBF_MAP_RX_EN 11:8
+`define LSBF_MAP_TX_MAP 23:16
+`define LSBF_MAP_TX_EN 27:24
+`define LSBF_MAP_RESET 28'h0F_E40F_E4
+
+// Shadow bank states
+`define LSBF_SHADOW_W 2
+`define LSBF_SHADOW_FREE 2'd0
+`define LSBF_SHADOW_READY 2'd1
+`define LSBF_SHADOW_QUEUED 2'd2
+`define LSBF_SHADOW_GUARD 2'd3
+
+// Interrupt status bits
+`define LSBF_IRQ_W 21
+`define LSBF_IRQ_LATE 0
+`define LSBF_IRQ_QFULL 1
+`define LSBF_IRQ_CANCEL 2
+`define LSBF_IRQ_SWAP_REFUSED 3
+`define LSBF_IRQ_CMD_INVALID 4
+`define LSBF_IRQ_TS_LOADED 5
+`define LSBF_IRQ_RX_SAT 6
+`define LSBF_IRQ_TX_UNDERFLOW 7
+`define LSBF_IRQ_TRAIN_SKIP 8
+`define LSBF_IRQ_SLOT_CONFLICT 9
+`define LSBF_IRQ_WEAK_TRAIN 10
+`define LSBF_IRQ_FALLBACK 11
+`define LSBF_IRQ_NAV_STALE 12
+`define LSBF_IRQ_NAV_ALARM 13
+`define LSBF_IRQ_HO_DEFER 14
+`define LSBF_IRQ_NAV_REJECT 15
+`define LSBF_IRQ_HO_DONE 16
+`define LSBF_IRQ_WEIGHTS_READY 17
+`define LSBF_IRQ_DEFER_ALARM 18
+`define LSBF_IRQ_VEL_ALARM 19
+`define LSBF_IRQ_SWAP_DONE 20
+
+// Navigation record
+`define LSBF_NAV_W 160
+
+// Register bus
+`define LSBF_ADDR_W 16
+`define LSBF_DATA_W 32
+
+// Identification
+`define LSBF_ID_VALUE 32'h4C53_4246
+`define LSBF_VERSION_VALUE 32'h0001_0000
+
+`endif
