@@ -1,0 +1,14 @@
+# Tool commands behind the project's make targets
+
+# Simulator: compile and run a testbench in one step
+SIM_RUN ?= poppy sim
+# Random start state of the design's registers, SEED substituted by the runner
+SIM_RINIT ?= --two-state=random:{seed} --two-state-module lsbf_top
+
+# Structural checks: latches, loops, undriven and multiply driven nets
+ELAB_RUN = gatesyn lint --top lsbf_top --rules chip --no-latches
+
+# Synthesis script and command
+SYNTH_RUN = gatesyn tools/synth.tcl
+
+TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
