@@ -1,0 +1,1 @@
+dv/sva/lsbf_ingest_sva.sv
