@@ -1,0 +1,191 @@
+// Interrupt and action register checks
+
+`include "lsbf_defs.vh"
+
+module lsbf_irq_sva (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [`LSBF_IRQ_W-1:0] hw_events,
+    input logic                   stat_we,
+    input logic                   force_we,
+    input logic [`LSBF_IRQ_W-1:0] wdata,
+    input logic [`LSBF_IRQ_W-1:0] wmask,
+    input logic [`LSBF_IRQ_W-1:0] int_stat,
+    input logic [`LSBF_IRQ_W-1:0] int_stat_en,
+    input logic [`LSBF_IRQ_W-1:0] int_sig_en,
+    input logic                   irq
+);
+
+  localparam int W = `LSBF_IRQ_W;
+
+  // Model the sets and clears of this cycle
+  wire [W-1:0] clear = stat_we ? (wdata & wmask) : '0;
+  wire [W-1:0] forced = force_we ? (wdata & wmask) : '0;
+  wire [W-1:0] set = (hw_events | forced) & int_stat_en;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Register the OR of enabled status bits
+  a_irq_or :
+  assert property (1'b1 |=> irq == $past(|(int_stat & int_sig_en)));
+
+  // Clear a status bit only by a 1 written to INT_STAT
+  a_clear_by_w1c :
+  assert property (1'b1 |=> ($past(int_stat) & ~int_stat & ~$past(clear)) == '0);
+
+  // Set a status bit only by an enabled event or force
+  a_set_by_event :
+  assert property (1'b1 |=> (int_stat & ~$past(int_stat) & ~$past(set)) == '0);
+
+  // Let a set win over a clear in the same cycle
+  a_set_wins :
+  assert property (1'b1 |=> ($past(set) & ~int_stat) == '0);
+
+  // Cover a set meeting a clear of the same bit
+  c_set_meets_clear :
+  cover property ((set & clear) != '0);
+
+endmodule
+
+// The action register checks share this file with the interrupt checks
+/* verilator lint_off DECLFILENAME */
+module lsbf_regs_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic reg_req,
+    input logic reg_we,
+    input logic reg_ack,
+    input logic rx_rst,
+    input logic tx_rst,
+    input logic ctl_rst,
+    input logic ctl_rst_start,
+    input logic cnt_clr,
+    input logic load_arm,
+    input logic load_done,
+    input logic sw_req_valid,
+    input logic sw_req_ready,
+    input logic [132:0] sw_req_payload,
+    input logic rsp_valid,
+    input logic [1:0] rsp_src,
+    input logic coef_rd_en,
+    input logic coef_rd_valid
+);
+
+  localparam int RST_LEN = `LSBF_RST_LEN;
+
+  wire write_done = reg_req && reg_we && reg_ack;
+
+  // Count how long each soft reset has been high
+  int  rx_run;
+  int  tx_run;
+  int  ctl_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rx_run  <= 0;
+      tx_run  <= 0;
+      ctl_run <= 0;
+    end else begin
+      rx_run  <= rx_rst ? rx_run + 1 : 0;
+      tx_run  <= tx_rst ? tx_run + 1 : 0;
+      ctl_run <= ctl_rst ? ctl_run + 1 : 0;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Acknowledge only a pending request
+  a_ack_needs_req :
+  assert property (reg_ack |-> reg_req);
+
+  // Clear every soft reset after exactly RST_LEN cycles
+  a_rx_len :
+  assert property (rx_rst |-> rx_run < RST_LEN);
+  a_tx_len :
+  assert property (tx_rst |-> tx_run < RST_LEN);
+  a_ctl_len :
+  assert property (ctl_rst |-> ctl_run < RST_LEN);
+  a_rx_end :
+  assert property ($fell(rx_rst) |-> $past(rx_run) == RST_LEN - 1);
+  a_tx_end :
+  assert property ($fell(tx_rst) |-> $past(tx_run) == RST_LEN - 1);
+  a_ctl_end :
+  assert property ($fell(ctl_rst) |-> $past(ctl_run) == RST_LEN - 1);
+
+  // Start a soft reset only in the cycle after a write
+  a_rx_start :
+  assert property ($rose(rx_rst) |-> $past(write_done));
+  a_tx_start :
+  assert property ($rose(tx_rst) |-> $past(write_done));
+  a_ctl_start :
+  assert property ($rose(ctl_rst) |-> $past(write_done) && ctl_rst_start);
+  a_ctl_first :
+  assert property (ctl_rst_start |-> ctl_rst && ctl_run == 0);
+
+  // Pulse the counter clear inside a write
+  a_cnt_clr :
+  assert property (cnt_clr |-> write_done);
+
+  // Drop the timestamp arm at the load that consumed it
+  a_arm_clear :
+  assert property (load_arm && load_done |=> !load_arm);
+  a_arm_set :
+  assert property ($rose(load_arm) |-> $past(write_done));
+
+  // Hold the software command until taken, inside its write
+  a_push_hold :
+  assert property (sw_req_valid && !sw_req_ready |=> sw_req_valid && $stable(sw_req_payload));
+  a_push_in_write :
+  assert property (sw_req_valid |-> reg_req && reg_we && !reg_ack);
+  a_push_one :
+  assert property (sw_req_valid && sw_req_ready |=>
+      !sw_req_valid && (rsp_valid && rsp_src == `LSBF_SRC_SW));
+
+  // Expect coefficient data two cycles after the read strobe
+  a_coef_latency :
+  assert property (coef_rd_en |-> ##2 coef_rd_valid);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind lsbf_irq lsbf_irq_sva u_irq_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .hw_events  (hw_events),
+    .stat_we    (stat_we),
+    .force_we   (force_we),
+    .wdata      (wdata),
+    .wmask      (wmask),
+    .int_stat   (int_stat),
+    .int_stat_en(int_stat_en),
+    .int_sig_en (int_sig_en),
+    .irq        (irq)
+);
+
+bind lsbf_regs lsbf_regs_sva u_regs_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .reg_req       (reg_req),
+    .reg_we        (reg_we),
+    .reg_ack       (reg_ack),
+    .rx_rst        (rx_rst),
+    .tx_rst        (tx_rst),
+    .ctl_rst       (ctl_rst),
+    .ctl_rst_start (ctl_rst_start),
+    .cnt_clr       (cnt_clr),
+    .load_arm      (load_arm),
+    .load_done     (load_done),
+    .sw_req_valid  (sw_req_valid),
+    .sw_req_ready  (sw_req_ready),
+    .sw_req_payload({sw_req_kind, sw_req_beam, sw_req_imm, sw_req_ts, sw_req_arg0, sw_req_arg1}),
+    .rsp_valid     (rsp_valid),
+    .rsp_src       (rsp_src),
+    .coef_rd_en    (coef_rd_en),
+    .coef_rd_valid (coef_rd_valid)
+);

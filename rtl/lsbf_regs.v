@@ -1,0 +1,381 @@
+// Register block
+
+`include "lsbf_defs.vh"
+`include "lsbf_regmap.vh"
+
+module lsbf_regs #(
+    parameter N_ELEM = 16,
+    parameter N_BEAM = 4,
+    parameter N_TAP  = 3,
+    parameter N_MAST = 64
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire                                 reg_req,
+    input  wire                                 reg_we,
+    // The data bus is one word wide, so the byte lane bits are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [             `LSBF_ADDR_W-1:0] reg_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [             `LSBF_DATA_W-1:0] reg_wdata,
+    input  wire [                          3:0] reg_wstrb,
+    output wire                                 reg_ack,
+    output wire [             `LSBF_DATA_W-1:0] reg_rdata,
+    output wire                                 reg_err,
+    input  wire [               `LSBF_TS_W-1:0] ts_now,
+    input  wire [               `LSBF_TS_W-1:0] frame_next,
+    input  wire                                 load_done,
+    output wire [        `LSBF_FRAME_LEN_W-1:0] cfg_frame_len,
+    output wire [               `LSBF_TS_W-1:0] cfg_load_value,
+    output wire                                 load_arm,
+    output wire                                 rx_rst,
+    output wire                                 tx_rst,
+    output wire                                 ctl_rst,
+    output wire                                 ctl_rst_start,
+    output wire                                 ctrl_tx_en,
+    output wire                                 ctrl_auto,
+    output wire [                   N_ELEM-1:0] elem_en,
+    output wire [      `LSBF_CPLX_W*N_ELEM-1:0] cfg_dc,
+    output wire [      `LSBF_GAIN_W*N_ELEM-1:0] cfg_gain_i,
+    output wire [      `LSBF_GAIN_W*N_ELEM-1:0] cfg_gain_q,
+    output wire [      `LSBF_SKEW_W*N_ELEM-1:0] cfg_skew,
+    output wire [      `LSBF_GAIN_W*N_ELEM-1:0] cfg_txcal_i,
+    output wire [      `LSBF_GAIN_W*N_ELEM-1:0] cfg_txcal_q,
+    output wire                                 cnt_clr,
+    input  wire [       `LSBF_CNT_W*N_ELEM-1:0] fs_cnt,
+    input  wire [       `LSBF_CNT_W*N_ELEM-1:0] sat_cnt,
+    input  wire [       `LSBF_CNT_W*N_ELEM-1:0] miss_cnt,
+    output wire [  `LSBF_MAST_IDX_W*N_BEAM-1:0] mast_idx,
+    output wire [                   N_BEAM-1:0] tx_conj,
+    output wire [                   N_BEAM-1:0] beam_auto,
+    output wire [`LSBF_TRAIN_SLOT_W*N_BEAM-1:0] train_slot,
+    input  wire [       `LSBF_CNT_W*N_BEAM-1:0] out_sat_cnt,
+    input  wire [      `LSBF_FREQ_W*N_BEAM-1:0] nco_freq,
+    input  wire [      `LSBF_RATE_W*N_BEAM-1:0] nco_rate,
+    input  wire [     `LSBF_PHASE_W*N_BEAM-1:0] nco_phase,
+    output wire                                 coef_wr_en,
+    output wire                                 coef_wr_bank,
+    output wire [         `LSBF_BEAM_IDX_W-1:0] coef_wr_beam,
+    output wire [         `LSBF_ELEM_IDX_W-1:0] coef_wr_elem,
+    output wire [          `LSBF_TAP_IDX_W-1:0] coef_wr_tap,
+    output wire                                 coef_wr_q,
+    output wire [             `LSBF_COEF_W-1:0] coef_wr_data,
+    output wire [        `LSBF_COEF_STRB_W-1:0] coef_wr_strb,
+    output wire                                 shift_wr_en,
+    output wire                                 shift_wr_bank,
+    output wire [         `LSBF_BEAM_IDX_W-1:0] shift_wr_beam,
+    output wire [            `LSBF_SHIFT_W-1:0] shift_wr_data,
+    output wire                                 coef_rd_en,
+    output wire                                 coef_rd_bank,
+    output wire [         `LSBF_BEAM_IDX_W-1:0] coef_rd_beam,
+    output wire [         `LSBF_ELEM_IDX_W-1:0] coef_rd_elem,
+    output wire [          `LSBF_TAP_IDX_W-1:0] coef_rd_tap,
+    output wire                                 coef_rd_q,
+    input  wire                                 coef_rd_valid,
+    input  wire [             `LSBF_COEF_W-1:0] coef_rd_data,
+    input  wire [   2*`LSBF_SHIFT_W*N_BEAM-1:0] shift_regs,
+    input  wire [                   N_BEAM-1:0] master_sel,
+    input  wire [    `LSBF_SHADOW_W*N_BEAM-1:0] shadow_state,
+    input  wire [              `LSBF_MAP_W-1:0] beam_map,
+    output wire                                 sw_ctrl_we,
+    output wire [                          3:0] sw_ready,
+    output wire [                          3:0] sw_discard,
+    input  wire                                 sw_ctrl_err,
+    output wire                                 sw_req_valid,
+    input  wire                                 sw_req_ready,
+    output wire [             `LSBF_KIND_W-1:0] sw_req_kind,
+    output wire [                          1:0] sw_req_beam,
+    output wire                                 sw_req_imm,
+    output wire [               `LSBF_TS_W-1:0] sw_req_ts,
+    output wire [             `LSBF_DATA_W-1:0] sw_req_arg0,
+    output wire [             `LSBF_DATA_W-1:0] sw_req_arg1,
+    input  wire                                 rsp_valid,
+    input  wire [                          1:0] rsp_src,
+    input  wire                                 rsp_refused,
+    input  wire [           `LSBF_REASON_W-1:0] rsp_reason,
+    input  wire [               `LSBF_TS_W-1:0] rsp_now,
+    input  wire [               `LSBF_TS_W-1:0] rsp_ts,
+    input  wire [        `LSBF_QUEUE_CNT_W-1:0] queue_count,
+    input  wire [               `LSBF_TS_W-1:0] late_ts,
+    input  wire [         `LSBF_LATE_CMD_W-1:0] late_info,
+    input  wire                                 ev_cancel,
+    input  wire [        `LSBF_QUEUE_CNT_W-1:0] cancel_num,
+    input  wire [              `LSBF_IRQ_W-1:0] hw_events,
+    output wire                                 irq
+);
+
+  localparam DW = `LSBF_DATA_W;
+
+  // Track push and read progress
+  wire push_start;
+  wire push_busy;
+  wire push_done;
+  wire push_refused;
+  reg rd_s1_valid_reg;
+  reg rd_s2_valid_reg;
+
+  // Find the first cycle of each request
+  wire rd_busy = rd_s1_valid_reg || rd_s2_valid_reg;
+  wire wr_go = reg_req && reg_we && !push_busy;
+  wire rd_go = reg_req && !reg_we && !rd_busy;
+
+  // Decode the window
+  wire sel_glb = reg_addr[`LSBF_WIN_GLB_BITS] == `LSBF_WIN_GLB;
+  wire sel_beam = reg_addr[`LSBF_WIN_BEAM_BITS] == `LSBF_WIN_BEAM;
+  wire sel_elem = reg_addr[`LSBF_WIN_ELEM_BITS] == `LSBF_WIN_ELEM;
+  wire sel_coef = reg_addr[`LSBF_WIN_COEF_BITS] == `LSBF_WIN_COEF;
+  wire sel_none = !(sel_glb || sel_beam || sel_elem || sel_coef);
+
+  wire [DW-1:0] wmask = {
+    {8{reg_wstrb[3]}}, {8{reg_wstrb[2]}}, {8{reg_wstrb[1]}}, {8{reg_wstrb[0]}}
+  };
+
+  // Collect window results
+  wire glb_err;
+  wire beam_err;
+  wire elem_err;
+  wire coef_err;
+  wire [DW-1:0] glb_word;
+  wire [DW-1:0] beam_word;
+  wire [DW-1:0] elem_word;
+
+  wire acc_err = sel_none || (sel_glb && glb_err) || (sel_beam && beam_err) ||
+      (sel_elem && elem_err) || (sel_coef && coef_err);
+
+  // Connect interrupt register strobes
+  wire int_stat_we;
+  wire int_stat_en_we;
+  wire int_sig_en_we;
+  wire int_force_we;
+  wire [`LSBF_IRQ_W-1:0] int_stat;
+  wire [`LSBF_IRQ_W-1:0] int_stat_en;
+  wire [`LSBF_IRQ_W-1:0] int_sig_en;
+
+  lsbf_regs_glb #(
+      .N_ELEM(N_ELEM),
+      .N_BEAM(N_BEAM),
+      .N_TAP (N_TAP),
+      .N_MAST(N_MAST)
+  ) u_glb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .wr_en         (wr_go && sel_glb),
+      .rd_en         (rd_go && sel_glb),
+      .addr          ({reg_addr[7:2], 2'b00}),
+      .wdata         (reg_wdata),
+      .wmask         (wmask),
+      .err           (glb_err),
+      .rd_word       (glb_word),
+      .ts_now        (ts_now),
+      .frame_next    (frame_next),
+      .load_done     (load_done),
+      .cfg_frame_len (cfg_frame_len),
+      .cfg_load_value(cfg_load_value),
+      .load_arm      (load_arm),
+      .rx_rst        (rx_rst),
+      .tx_rst        (tx_rst),
+      .ctl_rst       (ctl_rst),
+      .ctl_rst_start (ctl_rst_start),
+      .ctrl_tx_en    (ctrl_tx_en),
+      .ctrl_auto     (ctrl_auto),
+      .elem_en       (elem_en),
+      .cnt_clr       (cnt_clr),
+      .master_sel    (master_sel),
+      .shadow_state  (shadow_state),
+      .beam_map      (beam_map),
+      .sw_ctrl_we    (sw_ctrl_we),
+      .sw_ready      (sw_ready),
+      .sw_discard    (sw_discard),
+      .sw_ctrl_err   (sw_ctrl_err),
+      .sw_req_valid  (sw_req_valid),
+      .sw_req_ready  (sw_req_ready),
+      .sw_req_kind   (sw_req_kind),
+      .sw_req_beam   (sw_req_beam),
+      .sw_req_imm    (sw_req_imm),
+      .sw_req_ts     (sw_req_ts),
+      .sw_req_arg0   (sw_req_arg0),
+      .sw_req_arg1   (sw_req_arg1),
+      .rsp_valid     (rsp_valid),
+      .rsp_src       (rsp_src),
+      .rsp_refused   (rsp_refused),
+      .rsp_reason    (rsp_reason),
+      .rsp_now       (rsp_now),
+      .rsp_ts        (rsp_ts),
+      .queue_count   (queue_count),
+      .late_ts       (late_ts),
+      .late_info     (late_info),
+      .ev_cancel     (ev_cancel),
+      .cancel_num    (cancel_num),
+      .push_start    (push_start),
+      .push_busy     (push_busy),
+      .push_done     (push_done),
+      .push_refused  (push_refused),
+      .int_stat      (int_stat),
+      .int_stat_en   (int_stat_en),
+      .int_sig_en    (int_sig_en),
+      .int_stat_we   (int_stat_we),
+      .int_stat_en_we(int_stat_en_we),
+      .int_sig_en_we (int_sig_en_we),
+      .int_force_we  (int_force_we)
+  );
+
+  lsbf_regs_beam #(
+      .N_BEAM(N_BEAM)
+  ) u_beam (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_en        (wr_go && sel_beam),
+      .we           (reg_we),
+      .addr         ({reg_addr[7:2], 2'b00}),
+      .wdata        (reg_wdata[`LSBF_BEAM_CFG_W-1:0]),
+      .wmask        (wmask[`LSBF_BEAM_CFG_W-1:0]),
+      .err          (beam_err),
+      .rd_word      (beam_word),
+      .mast_idx     (mast_idx),
+      .tx_conj      (tx_conj),
+      .beam_auto    (beam_auto),
+      .train_slot   (train_slot),
+      .out_sat_cnt  (out_sat_cnt),
+      .nco_freq     (nco_freq),
+      .nco_rate     (nco_rate),
+      .nco_phase    (nco_phase),
+      .shift_wr_en  (shift_wr_en),
+      .shift_wr_bank(shift_wr_bank),
+      .shift_wr_beam(shift_wr_beam),
+      .shift_wr_data(shift_wr_data),
+      .shift_regs   (shift_regs),
+      .master_sel   (master_sel),
+      .shadow_state (shadow_state)
+  );
+
+  lsbf_regs_elem #(
+      .N_ELEM(N_ELEM)
+  ) u_elem (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (wr_go && sel_elem),
+      .we         (reg_we),
+      .addr       ({reg_addr[10:2], 2'b00}),
+      .wdata      (reg_wdata),
+      .wmask      (wmask),
+      .err        (elem_err),
+      .rd_word    (elem_word),
+      .cfg_dc     (cfg_dc),
+      .cfg_gain_i (cfg_gain_i),
+      .cfg_gain_q (cfg_gain_q),
+      .cfg_skew   (cfg_skew),
+      .cfg_txcal_i(cfg_txcal_i),
+      .cfg_txcal_q(cfg_txcal_q),
+      .fs_cnt     (fs_cnt),
+      .sat_cnt    (sat_cnt),
+      .miss_cnt   (miss_cnt)
+  );
+
+  lsbf_regs_coef #(
+      .N_ELEM(N_ELEM),
+      .N_BEAM(N_BEAM),
+      .N_TAP (N_TAP)
+  ) u_coef (
+      .wr_en       (wr_go && sel_coef),
+      .rd_en       (rd_go && sel_coef),
+      .we          (reg_we),
+      .addr        (reg_addr[13:2]),
+      .wdata       (reg_wdata[`LSBF_COEF_FIELD]),
+      .wstrb       (reg_wstrb[`LSBF_COEF_STRB_W-1:0]),
+      .err         (coef_err),
+      .master_sel  (master_sel),
+      .shadow_state(shadow_state),
+      .coef_wr_en  (coef_wr_en),
+      .coef_wr_bank(coef_wr_bank),
+      .coef_wr_beam(coef_wr_beam),
+      .coef_wr_elem(coef_wr_elem),
+      .coef_wr_tap (coef_wr_tap),
+      .coef_wr_q   (coef_wr_q),
+      .coef_wr_data(coef_wr_data),
+      .coef_wr_strb(coef_wr_strb),
+      .coef_rd_en  (coef_rd_en),
+      .coef_rd_bank(coef_rd_bank),
+      .coef_rd_beam(coef_rd_beam),
+      .coef_rd_elem(coef_rd_elem),
+      .coef_rd_tap (coef_rd_tap),
+      .coef_rd_q   (coef_rd_q)
+  );
+
+  lsbf_irq u_irq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .hw_events  (hw_events),
+      .stat_we    (int_stat_we),
+      .stat_en_we (int_stat_en_we),
+      .sig_en_we  (int_sig_en_we),
+      .force_we   (int_force_we),
+      .wdata      (reg_wdata[`LSBF_IRQ_W-1:0]),
+      .wmask      (wmask[`LSBF_IRQ_W-1:0]),
+      .int_stat   (int_stat),
+      .int_stat_en(int_stat_en),
+      .int_sig_en (int_sig_en),
+      .irq        (irq)
+  );
+
+  // Pipeline reads over two wait states
+  reg  [DW-1:0] glb_s1_reg;
+  reg  [DW-1:0] beam_s1_reg;
+  reg  [DW-1:0] elem_s1_reg;
+  reg           err_s1_reg;
+  reg           coef_s1_reg;
+  reg  [DW-1:0] word_s2_reg;
+  reg           err_s2_reg;
+  reg           coef_s2_reg;
+
+  // Wait for the bank's data on coefficient reads
+
+  wire          rd_ack = rd_s2_valid_reg && (!coef_s2_reg || coef_rd_valid);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_s1_valid_reg <= 1'b0;
+      rd_s2_valid_reg <= 1'b0;
+      err_s1_reg      <= 1'b0;
+      coef_s1_reg     <= 1'b0;
+      err_s2_reg      <= 1'b0;
+      coef_s2_reg     <= 1'b0;
+    end else begin
+      rd_s1_valid_reg <= rd_go;
+      if (rd_s1_valid_reg) rd_s2_valid_reg <= 1'b1;
+      else if (rd_ack) rd_s2_valid_reg <= 1'b0;
+
+      if (rd_go) begin
+        err_s1_reg  <= acc_err;
+        coef_s1_reg <= sel_coef && !acc_err;
+      end
+      if (rd_s1_valid_reg) begin
+        err_s2_reg  <= err_s1_reg;
+        coef_s2_reg <= coef_s1_reg;
+      end
+    end
+  end
+
+  // Select per window, then merge
+  always @(posedge clk) begin
+    if (rd_go) begin
+      glb_s1_reg  <= sel_glb ? glb_word : {DW{1'b0}};
+      beam_s1_reg <= sel_beam ? beam_word : {DW{1'b0}};
+      elem_s1_reg <= sel_elem ? elem_word : {DW{1'b0}};
+    end
+    if (rd_s1_valid_reg) begin
+      word_s2_reg <= glb_s1_reg | beam_s1_reg | elem_s1_reg;
+
+    end
+  end
+
+  // Finish writes at once, pushes on the sequencer's outcome
+  wire wr_ack = reg_req && reg_we && (push_busy ? push_done : !push_start);
+  wire wr_err = push_busy ? push_refused : acc_err;
+
+  wire [DW-1:0] coef_word = {{(DW - `LSBF_COEF_W) {1'b0}}, coef_rd_data};
+
+  assign reg_ack   = wr_ack || rd_ack;
+  assign reg_err   = reg_we ? wr_err : err_s2_reg;
+  assign reg_rdata = coef_s2_reg ? coef_word : word_s2_reg;
+
+endmodule
