@@ -42,8 +42,8 @@ elab:
 
 synth:
 	mkdir -p $(BUILD)/synth
-	$(SYNTH_RUN) lsbf_top $(RTL_LIST) syn/lsbf_synth.sdc $(BUILD)/synth | tee $(BUILD)/synth/synth.log
-	$(PYTHON) dv/synth_summary.py $(BUILD)/synth/synth.log
+	$(SYNTH_RUN) lsbf_top $(RTL_LIST) syn/lsbf_synth.sdc $(BUILD)/synth 2>&1 | tee $(BUILD)/synth/synth.log
+	$(SYNTH_SUMMARY) $(BUILD)/synth/synth.log
 
 mutants:
 	$(PYTHON) dv/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants

@@ -12,3 +12,4 @@ ELAB_RUN = gatesyn lint --top lsbf_top --rules chip --no-latches
 SYNTH_RUN = gatesyn tools/synth.tcl
 
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
+SYNTH_SUMMARY = python3 tools/synth_summary.py
