@@ -455,9 +455,11 @@ active bank and the other is the shadow. Each shadow has a state:
 
 Software writes coefficients and shifts only to the shadow of a beam in the
 free state. A write to the active bank or to a shadow that is not free gets
-``SLVERR`` and changes nothing. Reads of either bank always succeed. A
-``SHADOW_CTRL`` bit that does not apply to the beam's state in the cycle the
-write takes effect is ignored, and that write gets ``SLVERR``. The master
+``SLVERR`` and changes nothing. Reads of either bank always succeed. Each
+``SHADOW_CTRL`` bit is judged on its own beam's state in the cycle before
+``BVALID`` rises. A bit that does not apply is ignored and the write gets
+``SLVERR``, while the bits that apply take effect. Bits of beams from
+``N_BEAM`` on are reserved. The master
 selects and shadow states are cleared by ``rst_n`` only, to bank 0 active and
 free.
 
@@ -494,8 +496,9 @@ A soft reset starts when 1 is written to its bit, lasts ``RST_LEN`` cycles
 and reads 1 meanwhile. A write of 1 to a reset that is running is ignored.
 The register block and the time base are reset by ``rst_n`` only.
 
-For a receive reset whose first cycle is ``c``, no ``m_beam`` sample appears
-in cycles ``c`` to ``c + RST_LEN + L_RX - 1``. Samples presented from cycle
+For a receive reset whose first cycle is ``c``, the sample already in the
+output register still leaves in cycle ``c``, and no ``m_beam`` sample appears
+in cycles ``c + 1`` to ``c + RST_LEN + L_RX - 1``. Samples presented from cycle
 ``c + RST_LEN`` on produce output as if every sample presented before were
 zero and invalid.
 
@@ -518,9 +521,11 @@ clear), takes effect in the cycle in which ``BVALID`` rises. That cycle is the
 first cycle of a soft reset. ``WSTRB`` selects the
 bytes written. ``AWPROT`` and ``ARPROT`` are ignored. ``SLVERR`` is returned
 for an unmapped address, an address whose index is beyond the build's size,
-a refused shadow or command write, a ``SKEW`` value over 8, and an access
-to a window of a unit that is not built (see Known issues). Refused writes
-change nothing, and error reads return 0.
+a refused shadow or command write, a ``SKEW`` value over 8, an offset that
+no table below lists, and an access to a window of a unit that is not built
+yet (the mast table, training slots, channel vectors and weights, snapshots
+and per-beam offsets 0x1C to 0x3F). Refused writes change nothing, and error
+reads return 0. Address bits 1:0 are ignored.
 
 Register types follow the Register Type Description of the SD Host
 Controller Specification:
@@ -711,7 +716,8 @@ Global registers
      - ``SEQ_STATUS``
      - RO
      - 0
-     - 4:0 entries queued, 8 last push refused, 11:9 last refusal reason
+     - 4:0 entries queued, 8 last push refused, 11:9 reason code of the
+       last push (0 when it was queued)
    * - 0x06C
      - ``LATE_TS_LO``
      - RO
@@ -902,7 +908,11 @@ Interrupts
 ~~~~~~~~~~
 
 A hardware event sets its ``INT_STAT`` bit while the bit's ``INT_STAT_EN``
-is 1. A set and a W1C clear in the same cycle leave the bit set. ``irq`` is
+is 1. The bit reads 1 no later than two cycles after the event (the
+judgement of a command, its apply, the load cycle or the sample that
+saturated). Status registers set by hardware (``SEQ_STATUS``, ``LATE_TS``,
+``LATE_CMD``, ``LAST_INS_NOW``, ``LAST_INS_T``, ``CANCEL_CNT``) follow the
+same bound. A set and a W1C clear in the same cycle leave the bit set. ``irq`` is
 registered and follows ``INT_STAT & INT_SIG_EN`` one cycle later.
 
 .. list-table::

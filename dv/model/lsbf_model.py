@@ -1690,9 +1690,10 @@ class Datapath:
         for cycle in c.rx_resets:
             at = cycle - start
             discard[max(at, 0):max(at + RST_LEN, 0)] = True
-            suppress[max(at - L_RX, 0):max(at + RST_LEN, 0)] = True
+            # The sample in the output register in the reset's first cycle still leaves
+            suppress[max(at - L_RX + 1, 0):max(at + RST_LEN, 0)] = True
             if cycle != start:
-                inflight[max(at - L_RX, 0):max(at, 0)] = True
+                inflight[max(at - L_RX + 1, 0):max(at, 0)] = True
         yi[discard] = 0
         yq[discard] = 0
         yv[discard] = False

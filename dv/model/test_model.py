@@ -551,8 +551,8 @@ def test_receive_reset_and_counters():
     stim.read(505, 0x018)
     log = run(stim)
     cycles = set(int(c) for c in log.outputs["cycle"])
-    assert not cycles & set(range(reset, reset + m.RST_LEN + m.L_RX))
-    assert reset - 1 in cycles and reset + m.RST_LEN + m.L_RX in cycles
+    assert not cycles & set(range(reset + 1, reset + m.RST_LEN + m.L_RX))
+    assert reset in cycles and reset + m.RST_LEN + m.L_RX in cycles
     first = reset + m.RST_LEN + m.L_RX
     data = {int(c): int(d) for c, d in zip(log.outputs["cycle"], log.outputs["data"])}
 
