@@ -515,7 +515,8 @@ Access
 
 The AXI4-Lite slave accepts one read and one write at a time, AW and W in
 either order. Reads and writes are independent, and a read that meets a
-write to the same register in one cycle returns the old value. A register
+write to the same register in one cycle returns the old value. A read
+returns the values of the cycle three cycles before ``RVALID`` rises. A register
 write, and any action it starts (a soft reset, a shadow change, a counter
 clear), takes effect in the cycle in which ``BVALID`` rises. That cycle is the
 first cycle of a soft reset. ``WSTRB`` selects the

@@ -11,6 +11,8 @@ D_MIN = 20
 D_LOAD = 17
 L_RX = 28
 RST_LEN = 16
+# A read returns the state of the cycle this many cycles before RVALID rises
+READ_LAG = 3
 GUARD_LEN = 64
 QUEUE_DEPTH = 16
 SKEW_MAX = 8
@@ -1214,7 +1216,7 @@ class ControlModel:
     # Reads
 
     def predict_read(self, event, cycle):
-        """Predict a read whose RVALID rose in cycle + 1."""
+        """Predict a read whose RVALID rose in cycle + READ_LAG."""
         where = self.decode(event.addr)
         if where[0] == "unchecked":
             self.reads.append(ReadPrediction(event, None, note=where[1]))
@@ -1548,7 +1550,7 @@ class ControlModel:
                 self.apply_write(event, resp, cycle)
 
             # Reads that sample this cycle
-            for event in self.reads_at.get(cycle + 1, []):
+            for event in self.reads_at.get(cycle + READ_LAG, []):
                 self.predict_read(event, cycle)
 
             # Actions of this cycle
@@ -1927,7 +1929,7 @@ def concrete_read(control, datapath, prediction):
     if prediction.resp != OKAY:
         return 0
     name = prediction.note
-    cycle = event.cycle - 1
+    cycle = event.cycle - READ_LAG
     if name == "INT_STAT":
         return control.interrupts.status_concrete(cycle)
     if name in ("FS_CNT", "SAT_CNT", "MISS_CNT", "OUT_SAT_CNT"):
@@ -1997,7 +1999,8 @@ class Stimulus:
         self.events.append(Event("W", cycle, addr, data & 0xFFFFFFFF, strb))
 
     def read(self, cycle, addr):
-        self.events.append(Event("R", cycle, addr))
+        """A read that samples the state of cycle - 1."""
+        self.events.append(Event("R", cycle + READ_LAG - 1, addr))
 
     def frame(self, cycle):
         self.events.append(Event("F", cycle))

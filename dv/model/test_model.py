@@ -55,6 +55,7 @@ def writes_at(log, cycle):
 
 
 def read_at(log, cycle):
+    cycle += m.READ_LAG - 1
     found = [e for e in log.events if e.kind == "R" and e.cycle == cycle]
     assert len(found) == 1, cycle
     return found[0]
@@ -562,7 +563,7 @@ def test_receive_reset_and_counters():
     assert read_at(log, reset + 2).data == 1
     assert read_at(log, reset + 20).data == 0
     result = m.predict(log)
-    reads = {r.event.cycle: r for r in result.reads}
+    reads = {r.event.cycle - m.READ_LAG + 1: r for r in result.reads}
 
     # Counters are fixed only for samples that surely landed
     assert reads[150].mask == 0
