@@ -1,0 +1,252 @@
+// Timed command sequencer checker
+
+`include "lsbf_defs.vh"
+
+`ifdef FORMAL
+// The proof takes only the restated rules, so some ports and constants stay unread
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+`endif
+module lsbf_sequencer_sva #(
+    parameter N_BEAM = 4,
+    parameter ENT_W  = 133
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               ctl_rst,
+    input logic                               ctl_rst_start,
+    input logic [             `LSBF_TS_W-1:0] ts_now,
+    input logic                               load_pending,
+    input logic                               load_done,
+    input logic [                        2:0] req_valid,
+    input logic [                        2:0] req_ready,
+    input logic                               rsp_valid,
+    input logic [                        1:0] rsp_src,
+    input logic [         `LSBF_REASON_W-1:0] rsp_reason,
+    input logic                               rsp_refused,
+    input logic [  `LSBF_SHADOW_W*N_BEAM-1:0] shadow_state,
+    input logic [                 N_BEAM-1:0] swap_queued,
+    input logic [                 N_BEAM-1:0] swap_cancel,
+    input logic [                 N_BEAM-1:0] apply_swap,
+    input logic [                 N_BEAM-1:0] apply_nco,
+    input logic                               apply_map,
+    input logic [      `LSBF_QUEUE_CNT_W-1:0] queue_count,
+    input logic                               ev_cancel,
+    input logic [      `LSBF_QUEUE_CNT_W-1:0] cancel_num,
+    input logic [      `LSBF_QUEUE_DEPTH-1:0] queue_valid_reg,
+    input logic [`LSBF_QUEUE_DEPTH*ENT_W-1:0] queue_entry_reg,
+    input logic                               ins_valid_reg
+);
+
+  localparam int TS_W = `LSBF_TS_W;
+  localparam int DEPTH = `LSBF_QUEUE_DEPTH;
+  localparam int CNT_W = `LSBF_QUEUE_CNT_W;
+  localparam int SHADOW_W = `LSBF_SHADOW_W;
+  localparam int APPLY_LEAD = `LSBF_APPLY_LEAD;
+  localparam logic [1:0] HO = `LSBF_SRC_HO;
+  localparam logic [1:0] TRK = `LSBF_SRC_TRK;
+  localparam logic [1:0] SW = `LSBF_SRC_SW;
+
+  logic [TS_W-1:0] slot_ts[DEPTH];
+  logic [CNT_W-1:0] valid_count;
+  logic [CNT_W-1:0] due_count;
+  logic blocked;
+  logic any_apply;
+
+  // Unpack the queue
+  always_comb begin
+    valid_count = '0;
+    due_count   = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      slot_ts[i] = queue_entry_reg[i*ENT_W+:TS_W];
+      valid_count = valid_count + CNT_W'(queue_valid_reg[i]);
+      due_count   = due_count + CNT_W'(queue_valid_reg[i] && !load_pending &&
+                                      slot_ts[i] == ts_now + TS_W'(APPLY_LEAD));
+    end
+  end
+
+  assign blocked   = ctl_rst || ctl_rst_start;
+  assign any_apply = (apply_swap != '0) || (apply_nco != '0) || apply_map;
+
+`ifndef FORMAL
+  // Check the request handshake
+  a_ready_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(req_ready));
+
+  a_ready_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_ready & ~req_valid) == '0);
+
+  a_ready_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n) blocked |-> req_ready == '0);
+
+  a_grant_handover :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid[HO] && !blocked |-> req_ready[HO]);
+
+  a_grant_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid[TRK] && !req_valid[HO] && !blocked |-> req_ready[TRK]);
+
+  a_grant_software :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid[SW] && !req_valid[HO] && !req_valid[TRK] && !blocked |-> req_ready[SW]);
+
+  a_rsp_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_ready != '0) |=> rsp_valid);
+
+  a_rsp_only_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_ready == '0) |=> !rsp_valid);
+
+  a_rsp_source :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_ready != '0) |=> rsp_src == 2'($past(
+      req_ready[HO] ? HO : req_ready[TRK] ? TRK : SW
+  )));
+
+  a_rsp_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid |-> rsp_refused == (rsp_reason != `LSBF_REASON_NONE));
+
+  // Check the queue
+  a_count_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= CNT_W'(DEPTH));
+
+  a_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_count == valid_count + CNT_W'(ins_valid_reg));
+
+  a_empty_in_ctl_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_rst && !ctl_rst_start |-> queue_count == '0);
+
+  a_cancel_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_rst_start || load_done |=> queue_valid_reg == '0);
+
+  a_cancel_number :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_cancel |-> cancel_num == queue_count - due_count);
+
+  a_cancel_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctl_rst_start || load_done) && queue_count != due_count |-> ev_cancel);
+
+  a_full_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (req_ready != '0) && queue_count != CNT_W'(DEPTH) |=> rsp_reason != `LSBF_REASON_FULL);
+
+  // Holds while the time base stays clear of the 64-bit wrap
+  a_head_not_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !load_pending && queue_valid_reg[0] |-> {1'b0, slot_ts[0]} >= {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD));
+
+  generate
+    for (genvar i = 0; i + 1 < DEPTH; i++) begin : g_sorted
+      a_packed :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          queue_valid_reg[i+1] |-> queue_valid_reg[i]);
+
+      a_sorted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          queue_valid_reg[i+1] |-> slot_ts[i] <= slot_ts[i+1]);
+    end
+  endgenerate
+
+  // Check apply and cancel
+  a_no_apply_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) load_pending |-> !any_apply);
+
+  a_swap_cancel_at_load :
+  assert property (@(posedge clk) disable iff (!rst_n) (swap_cancel != '0) |-> load_done);
+
+  generate
+    for (genvar b = 0; b < N_BEAM; b++) begin : g_beam
+      wire [SHADOW_W-1:0] state = shadow_state[b*SHADOW_W+:SHADOW_W];
+
+      a_queue_ready_only :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          swap_queued[b] |-> state == `LSBF_SHADOW_READY);
+
+      a_apply_queued_only :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          apply_swap[b] |-> state == `LSBF_SHADOW_QUEUED);
+
+      a_cancel_queued_only :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          swap_cancel[b] |-> state == `LSBF_SHADOW_QUEUED);
+    end
+  endgenerate
+
+`else
+  logic past_valid_q;
+  logic [2:0] req_ready_q;
+
+  // Keep the previous cycle for the proof
+  always_ff @(posedge clk) begin
+    past_valid_q <= rst_n;
+    req_ready_q  <= req_ready;
+  end
+
+  // Restate the single-cycle invariants for the proof
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      f_ready_onehot : assert ((req_ready & (req_ready - 1'b1)) == '0);
+      f_ready_with_valid : assert ((req_ready & ~req_valid) == '0);
+      f_ready_blocked : assert (!blocked || req_ready == '0);
+      f_count_limit : assert (queue_count <= CNT_W'(DEPTH));
+      f_count_matches : assert (queue_count == valid_count + CNT_W'(ins_valid_reg));
+      f_no_apply_pending : assert (!load_pending || !any_apply);
+      f_head_not_late :
+      assert (load_pending || !queue_valid_reg[0] ||
+              {1'b0, slot_ts[0]} >= {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD));
+    end
+    if (rst_n && past_valid_q) begin
+      f_rsp_follows : assert (rsp_valid == (req_ready_q != '0));
+    end
+  end
+
+  generate
+    for (genvar i = 0; i + 1 < DEPTH; i++) begin : g_formal_sorted
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
+          f_sorted :
+          assert (!queue_valid_reg[i+1] || (queue_valid_reg[i] && slot_ts[i] <= slot_ts[i+1]));
+        end
+      end
+    end
+  endgenerate
+`endif
+
+endmodule
+`ifdef FORMAL
+/* verilator lint_on UNUSEDPARAM */
+/* verilator lint_on UNUSEDSIGNAL */
+`endif
+
+bind lsbf_sequencer lsbf_sequencer_sva #(
+    .N_BEAM(N_BEAM),
+    .ENT_W (ENT_W)
+) u_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ctl_rst        (ctl_rst),
+    .ctl_rst_start  (ctl_rst_start),
+    .ts_now         (ts_now),
+    .load_pending   (load_pending),
+    .load_done      (load_done),
+    .req_valid      (req_valid),
+    .req_ready      (req_ready),
+    .rsp_valid      (rsp_valid),
+    .rsp_src        (rsp_src),
+    .rsp_reason     (rsp_reason),
+    .rsp_refused    (rsp_refused),
+    .shadow_state   (shadow_state),
+    .swap_queued    (swap_queued),
+    .swap_cancel    (swap_cancel),
+    .apply_swap     (apply_swap),
+    .apply_nco      (apply_nco),
+    .apply_map      (apply_map),
+    .queue_count    (queue_count),
+    .ev_cancel      (ev_cancel),
+    .cancel_num     (cancel_num),
+    .queue_valid_reg(queue_valid_reg),
+    .queue_entry_reg(queue_entry_reg),
+    .ins_valid_reg  (ins_valid_reg)
+);
