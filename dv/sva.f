@@ -1,1 +1,9 @@
++incdir+rtl
+dv/sva/lsbf_axil_sva.sv
+dv/sva/lsbf_beam_state_sva.sv
+dv/sva/lsbf_combiner_sva.sv
 dv/sva/lsbf_ingest_sva.sv
+dv/sva/lsbf_irq_sva.sv
+dv/sva/lsbf_rx_out_sva.sv
+dv/sva/lsbf_sequencer_sva.sv
+dv/sva/lsbf_timebase_sva.sv

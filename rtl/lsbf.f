@@ -1,4 +1,23 @@
 +incdir+rtl
 rtl/lsbf_delay.v
 rtl/lsbf_cmul.v
+rtl/lsbf_cordic.v
+rtl/lsbf_timebase.v
+rtl/lsbf_ingest_lane.v
+rtl/lsbf_ingest.v
+rtl/lsbf_coef_bank.v
+rtl/lsbf_csa_tree.v
+rtl/lsbf_combiner.v
+rtl/lsbf_nco.v
+rtl/lsbf_rotator.v
+rtl/lsbf_beam_out.v
+rtl/lsbf_sequencer.v
+rtl/lsbf_beam_state.v
+rtl/lsbf_axil_slave.v
+rtl/lsbf_regs_glb.v
+rtl/lsbf_regs_beam.v
+rtl/lsbf_regs_elem.v
+rtl/lsbf_regs_coef.v
+rtl/lsbf_irq.v
+rtl/lsbf_regs.v
 rtl/lsbf_top.v

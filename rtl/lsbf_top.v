@@ -8,62 +8,601 @@ module lsbf_top #(
     parameter N_TAP  = 3,
     parameter N_MAST = 64
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
-    input  wire                                 frame_sync,
-    input  wire [                   N_ELEM-1:0] s_elem_tvalid,
-    input  wire [      `LSBF_CPLX_W*N_ELEM-1:0] s_elem_tdata,
-    input  wire [                   N_BEAM-1:0] s_tx_tvalid,
-    output wire [                   N_BEAM-1:0] s_tx_tready,
-    input  wire [      `LSBF_CPLX_W*N_BEAM-1:0] s_tx_tdata,
-    input  wire                                 s_nav_tvalid,
-    output wire                                 s_nav_tready,
-    input  wire [              `LSBF_NAV_W-1:0] s_nav_tdata,
-    input  wire [             `LSBF_ADDR_W-1:0] s_axil_awaddr,
-    input  wire [                          2:0] s_axil_awprot,
-    input  wire                                 s_axil_awvalid,
-    output wire                                 s_axil_awready,
-    input  wire [             `LSBF_DATA_W-1:0] s_axil_wdata,
-    input  wire [                          3:0] s_axil_wstrb,
-    input  wire                                 s_axil_wvalid,
-    output wire                                 s_axil_wready,
-    output wire [                          1:0] s_axil_bresp,
-    output wire                                 s_axil_bvalid,
-    input  wire                                 s_axil_bready,
-    input  wire [             `LSBF_ADDR_W-1:0] s_axil_araddr,
-    input  wire [                          2:0] s_axil_arprot,
-    input  wire                                 s_axil_arvalid,
-    output wire                                 s_axil_arready,
-    output wire [             `LSBF_DATA_W-1:0] s_axil_rdata,
-    output wire [                          1:0] s_axil_rresp,
-    output wire                                 s_axil_rvalid,
-    input  wire                                 s_axil_rready,
-    output wire [                   N_BEAM-1:0] m_beam_tvalid,
-    output wire [      `LSBF_CPLX_W*N_BEAM-1:0] m_beam_tdata,
-    output wire [        `LSBF_TS_W*N_BEAM-1:0] m_beam_tuser,
-    output wire [       `LSBF_TID_W*N_BEAM-1:0] m_beam_tid,
-    output wire [                   N_ELEM-1:0] m_elem_tvalid,
-    output wire [      `LSBF_CPLX_W*N_ELEM-1:0] m_elem_tdata,
-    output wire                                 irq
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           frame_sync,
+    input  wire [             N_ELEM-1:0] s_elem_tvalid,
+    input  wire [`LSBF_CPLX_W*N_ELEM-1:0] s_elem_tdata,
+    // Transmit and navigation inputs wait for their units
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [             N_BEAM-1:0] s_tx_tvalid,
+    output wire [             N_BEAM-1:0] s_tx_tready,
+    input  wire [`LSBF_CPLX_W*N_BEAM-1:0] s_tx_tdata,
+    input  wire                           s_nav_tvalid,
+    output wire                           s_nav_tready,
+    input  wire [        `LSBF_NAV_W-1:0] s_nav_tdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [       `LSBF_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [                    2:0] s_axil_awprot,
+    input  wire                           s_axil_awvalid,
+    output wire                           s_axil_awready,
+    input  wire [       `LSBF_DATA_W-1:0] s_axil_wdata,
+    input  wire [                    3:0] s_axil_wstrb,
+    input  wire                           s_axil_wvalid,
+    output wire                           s_axil_wready,
+    output wire [                    1:0] s_axil_bresp,
+    output wire                           s_axil_bvalid,
+    input  wire                           s_axil_bready,
+    input  wire [       `LSBF_ADDR_W-1:0] s_axil_araddr,
+    input  wire [                    2:0] s_axil_arprot,
+    input  wire                           s_axil_arvalid,
+    output wire                           s_axil_arready,
+    output wire [       `LSBF_DATA_W-1:0] s_axil_rdata,
+    output wire [                    1:0] s_axil_rresp,
+    output wire                           s_axil_rvalid,
+    input  wire                           s_axil_rready,
+    output wire [             N_BEAM-1:0] m_beam_tvalid,
+    output wire [`LSBF_CPLX_W*N_BEAM-1:0] m_beam_tdata,
+    output wire [  `LSBF_TS_W*N_BEAM-1:0] m_beam_tuser,
+    output wire [ `LSBF_TID_W*N_BEAM-1:0] m_beam_tid,
+    output wire [             N_ELEM-1:0] m_elem_tvalid,
+    output wire [`LSBF_CPLX_W*N_ELEM-1:0] m_elem_tdata,
+    output wire                           irq
 );
 
-  // Drive every output idle until the units are connected
-  assign s_tx_tready    = {N_BEAM{1'b0}};
-  assign s_nav_tready   = 1'b0;
-  assign s_axil_awready = 1'b0;
-  assign s_axil_wready  = 1'b0;
-  assign s_axil_bresp   = 2'b00;
-  assign s_axil_bvalid  = 1'b0;
-  assign s_axil_arready = 1'b0;
-  assign s_axil_rdata   = 32'd0;
-  assign s_axil_rresp   = 2'b00;
-  assign s_axil_rvalid  = 1'b0;
-  assign m_beam_tvalid  = {N_BEAM{1'b0}};
-  assign m_beam_tdata   = {`LSBF_CPLX_W * N_BEAM{1'b0}};
-  assign m_beam_tuser   = {`LSBF_TS_W * N_BEAM{1'b0}};
-  assign m_beam_tid     = {`LSBF_TID_W * N_BEAM{1'b0}};
-  assign m_elem_tvalid  = {N_ELEM{1'b0}};
-  assign m_elem_tdata   = {`LSBF_CPLX_W * N_ELEM{1'b0}};
-  assign irq            = 1'b0;
+  localparam SRC_N = 3;
+
+  // Time base
+  wire [`LSBF_TS_W-1:0] ts_now;
+  wire load_pending;
+  wire load_done;
+  wire [`LSBF_TS_W-1:0] load_delta;
+  wire frame_boundary;
+  wire [`LSBF_TS_W-1:0] frame_last;
+  wire [`LSBF_TS_W-1:0] frame_next;
+  wire [`LSBF_FRAME_LEN_W-1:0] cfg_frame_len;
+  wire [`LSBF_TS_W-1:0] cfg_load_value;
+  wire load_arm;
+
+  // Soft resets and global control
+  wire rx_rst;
+  wire tx_rst;
+  wire ctl_rst;
+  wire ctl_rst_start;
+  wire ctrl_tx_en;
+  wire ctrl_auto;
+  wire cnt_clr;
+
+  // Register bus
+  wire reg_req;
+  wire reg_we;
+  wire [`LSBF_ADDR_W-1:0] reg_addr;
+  wire [`LSBF_DATA_W-1:0] reg_wdata;
+  wire [3:0] reg_wstrb;
+  wire reg_ack;
+  wire [`LSBF_DATA_W-1:0] reg_rdata;
+  wire reg_err;
+
+  // Ingest settings and results
+  wire [N_ELEM-1:0] elem_en;
+  wire [`LSBF_CPLX_W*N_ELEM-1:0] cfg_dc;
+  wire [`LSBF_GAIN_W*N_ELEM-1:0] cfg_gain_i;
+  wire [`LSBF_GAIN_W*N_ELEM-1:0] cfg_gain_q;
+  wire [`LSBF_SKEW_W*N_ELEM-1:0] cfg_skew;
+  wire [`LSBF_GAIN_W*N_ELEM-1:0] cfg_txcal_i;
+  wire [`LSBF_GAIN_W*N_ELEM-1:0] cfg_txcal_q;
+  wire [`LSBF_CNT_W*N_ELEM-1:0] fs_cnt;
+  wire [`LSBF_CNT_W*N_ELEM-1:0] sat_cnt;
+  wire [`LSBF_CNT_W*N_ELEM-1:0] miss_cnt;
+  wire ingest_sat_event;
+  wire [N_ELEM-1:0] x_valid;
+  wire [`LSBF_CPLX_W*N_ELEM-1:0] x_data;
+  wire x_any;
+  wire [`LSBF_TS_W-1:0] x_ts;
+
+  // Beam settings
+  wire [8*N_BEAM-1:0] mast_idx;
+  wire [N_BEAM-1:0] tx_conj;
+  wire [N_BEAM-1:0] beam_auto;
+  wire [2*N_BEAM-1:0] train_slot;
+  wire [`LSBF_CNT_W*N_BEAM-1:0] out_sat_cnt;
+  wire out_sat_event;
+
+  // Coefficient bank access
+  wire coef_wr_en;
+  wire coef_wr_bank;
+  wire [1:0] coef_wr_beam;
+  wire [4:0] coef_wr_elem;
+  wire [2:0] coef_wr_tap;
+  wire coef_wr_q;
+  wire [`LSBF_COEF_W-1:0] coef_wr_data;
+  wire [2:0] coef_wr_strb;
+  wire shift_wr_en;
+  wire shift_wr_bank;
+  wire [1:0] shift_wr_beam;
+  wire [`LSBF_SHIFT_W-1:0] shift_wr_data;
+  wire coef_rd_en;
+  wire coef_rd_bank;
+  wire [1:0] coef_rd_beam;
+  wire [4:0] coef_rd_elem;
+  wire [2:0] coef_rd_tap;
+  wire coef_rd_q;
+  wire coef_rd_valid;
+  wire [`LSBF_COEF_W-1:0] coef_rd_data;
+  wire [10*N_BEAM-1:0] shift_regs;
+  wire [`LSBF_COEF_CPLX_W*N_BEAM*N_ELEM*N_TAP-1:0] comb_coef;
+  wire [`LSBF_SHIFT_W*N_BEAM-1:0] comb_shift;
+
+  // Combiner, NCOs and rotator
+  wire [`LSBF_ROT_IN_CPLX_W*N_BEAM-1:0] z_data;
+  wire z_valid;
+  wire [`LSBF_TS_W-1:0] z_ts;
+  wire [N_BEAM-1:0] z_sat;
+  wire [`LSBF_SINCOS_W*N_BEAM-1:0] rx_cos;
+  wire [`LSBF_SINCOS_W*N_BEAM-1:0] rx_sin;
+  wire [`LSBF_FREQ_W*N_BEAM-1:0] nco_freq;
+  wire [`LSBF_RATE_W*N_BEAM-1:0] nco_rate;
+  wire [`LSBF_PHASE_W*N_BEAM-1:0] nco_phase;
+  wire r_valid;
+  wire [`LSBF_TS_W-1:0] r_ts;
+  wire [`LSBF_CPLX_W*N_BEAM-1:0] r_data;
+  wire [N_BEAM-1:0] r_sat;
+
+  // Shared beam state
+  wire [N_BEAM-1:0] master_sel;
+  wire [2*N_BEAM-1:0] shadow_state;
+  wire [`LSBF_MAP_W-1:0] beam_map;
+  wire sw_ctrl_we;
+  wire [3:0] sw_ready;
+  wire [3:0] sw_discard;
+  wire sw_ctrl_err;
+  wire swap_done;
+
+  // Sequencer
+  wire [SRC_N-1:0] req_valid;
+  wire [SRC_N-1:0] req_ready;
+  wire [SRC_N*`LSBF_KIND_W-1:0] req_kind;
+  wire [SRC_N*2-1:0] req_beam;
+  wire [SRC_N-1:0] req_imm;
+  wire [SRC_N*`LSBF_TS_W-1:0] req_ts;
+  wire [SRC_N*`LSBF_DATA_W-1:0] req_arg0;
+  wire [SRC_N*`LSBF_DATA_W-1:0] req_arg1;
+  wire sw_req_valid;
+  wire [`LSBF_KIND_W-1:0] sw_req_kind;
+  wire [1:0] sw_req_beam;
+  wire sw_req_imm;
+  wire [`LSBF_TS_W-1:0] sw_req_ts;
+  wire [`LSBF_DATA_W-1:0] sw_req_arg0;
+  wire [`LSBF_DATA_W-1:0] sw_req_arg1;
+  wire rsp_valid;
+  wire [1:0] rsp_src;
+  wire rsp_refused;
+  wire [`LSBF_REASON_W-1:0] rsp_reason;
+  wire [`LSBF_TS_W-1:0] rsp_now;
+  wire [`LSBF_TS_W-1:0] rsp_ts;
+  wire [N_BEAM-1:0] swap_queued;
+  wire [N_BEAM-1:0] swap_cancel;
+  wire [N_BEAM-1:0] apply_swap;
+  wire [N_BEAM-1:0] apply_nco;
+  wire [`LSBF_FREQ_W*N_BEAM-1:0] apply_freq;
+  wire [`LSBF_RATE_W*N_BEAM-1:0] apply_rate;
+  wire apply_map;
+  wire [`LSBF_MAP_W-1:0] apply_map_word;
+  wire [`LSBF_QUEUE_CNT_W-1:0] queue_count;
+  wire ev_late;
+  wire ev_full;
+  wire ev_swap_refused;
+  wire ev_invalid;
+  wire ev_cancel;
+  wire [`LSBF_QUEUE_CNT_W-1:0] cancel_num;
+  wire [`LSBF_TS_W-1:0] late_ts;
+  wire [17:0] late_info;
+  wire [`LSBF_IRQ_W-1:0] hw_events;
+
+  // Collect what the transmit path and the adaptive loop will use
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_later = ^{
+    load_delta,
+    frame_boundary,
+    frame_last,
+    tx_rst,
+    ctrl_tx_en,
+    ctrl_auto,
+    cfg_txcal_i,
+    cfg_txcal_q,
+    x_valid,
+    tx_conj,
+    beam_auto,
+    train_slot,
+    req_ready[SRC_N-1:1]
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Hold the ports of units not yet built idle
+  assign s_tx_tready = {N_BEAM{1'b0}};
+  assign s_nav_tready = 1'b0;
+  assign m_elem_tvalid = {N_ELEM{1'b0}};
+  assign m_elem_tdata = {`LSBF_CPLX_W * N_ELEM{1'b0}};
+
+  // Gather interrupt events
+  assign hw_events = {
+    swap_done,  // SWAP_DONE
+    1'b0,  // VEL_ALARM
+    1'b0,  // DEFER_ALARM
+    1'b0,  // WEIGHTS_READY
+    1'b0,  // HO_DONE
+    1'b0,  // NAV_REJECT
+    1'b0,  // HO_DEFER
+    1'b0,  // NAV_ALARM
+    1'b0,  // NAV_STALE
+    1'b0,  // FALLBACK
+    1'b0,  // WEAK_TRAIN
+    1'b0,  // SLOT_CONFLICT
+    1'b0,  // TRAIN_SKIP
+    1'b0,  // TX_UNDERFLOW
+    ingest_sat_event | out_sat_event,  // RX_SAT
+    load_done,  // TS_LOADED
+    ev_invalid,  // CMD_INVALID
+    ev_swap_refused,  // SWAP_REFUSED
+    ev_cancel,  // CANCEL
+    ev_full,  // QFULL
+    ev_late  // LATE
+  };
+
+  // Route command sources: software now, scheduler and tracker later
+  assign req_valid = {2'b00, sw_req_valid};
+  assign req_kind = {{2 * `LSBF_KIND_W{1'b0}}, sw_req_kind};
+  assign req_beam = {4'b0000, sw_req_beam};
+  assign req_imm = {2'b00, sw_req_imm};
+  assign req_ts = {{2 * `LSBF_TS_W{1'b0}}, sw_req_ts};
+  assign req_arg0 = {{2 * `LSBF_DATA_W{1'b0}}, sw_req_arg0};
+  assign req_arg1 = {{2 * `LSBF_DATA_W{1'b0}}, sw_req_arg1};
+
+  lsbf_timebase u_timebase (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .frame_sync    (frame_sync),
+      .cfg_frame_len (cfg_frame_len),
+      .cfg_load_value(cfg_load_value),
+      .load_arm      (load_arm),
+      .ts_now        (ts_now),
+      .load_pending  (load_pending),
+      .load_done     (load_done),
+      .load_delta    (load_delta),
+      .frame_boundary(frame_boundary),
+      .frame_last    (frame_last),
+      .frame_next    (frame_next)
+  );
+
+  lsbf_axil_slave u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .reg_req       (reg_req),
+      .reg_we        (reg_we),
+      .reg_addr      (reg_addr),
+      .reg_wdata     (reg_wdata),
+      .reg_wstrb     (reg_wstrb),
+      .reg_ack       (reg_ack),
+      .reg_rdata     (reg_rdata),
+      .reg_err       (reg_err)
+  );
+
+  lsbf_regs #(
+      .N_ELEM(N_ELEM),
+      .N_BEAM(N_BEAM),
+      .N_TAP (N_TAP),
+      .N_MAST(N_MAST)
+  ) u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reg_req       (reg_req),
+      .reg_we        (reg_we),
+      .reg_addr      (reg_addr),
+      .reg_wdata     (reg_wdata),
+      .reg_wstrb     (reg_wstrb),
+      .reg_ack       (reg_ack),
+      .reg_rdata     (reg_rdata),
+      .reg_err       (reg_err),
+      .ts_now        (ts_now),
+      .frame_next    (frame_next),
+      .load_done     (load_done),
+      .cfg_frame_len (cfg_frame_len),
+      .cfg_load_value(cfg_load_value),
+      .load_arm      (load_arm),
+      .rx_rst        (rx_rst),
+      .tx_rst        (tx_rst),
+      .ctl_rst       (ctl_rst),
+      .ctl_rst_start (ctl_rst_start),
+      .ctrl_tx_en    (ctrl_tx_en),
+      .ctrl_auto     (ctrl_auto),
+      .elem_en       (elem_en),
+      .cfg_dc        (cfg_dc),
+      .cfg_gain_i    (cfg_gain_i),
+      .cfg_gain_q    (cfg_gain_q),
+      .cfg_skew      (cfg_skew),
+      .cfg_txcal_i   (cfg_txcal_i),
+      .cfg_txcal_q   (cfg_txcal_q),
+      .cnt_clr       (cnt_clr),
+      .fs_cnt        (fs_cnt),
+      .sat_cnt       (sat_cnt),
+      .miss_cnt      (miss_cnt),
+      .mast_idx      (mast_idx),
+      .tx_conj       (tx_conj),
+      .beam_auto     (beam_auto),
+      .train_slot    (train_slot),
+      .out_sat_cnt   (out_sat_cnt),
+      .nco_freq      (nco_freq),
+      .nco_rate      (nco_rate),
+      .nco_phase     (nco_phase),
+      .coef_wr_en    (coef_wr_en),
+      .coef_wr_bank  (coef_wr_bank),
+      .coef_wr_beam  (coef_wr_beam),
+      .coef_wr_elem  (coef_wr_elem),
+      .coef_wr_tap   (coef_wr_tap),
+      .coef_wr_q     (coef_wr_q),
+      .coef_wr_data  (coef_wr_data),
+      .coef_wr_strb  (coef_wr_strb),
+      .shift_wr_en   (shift_wr_en),
+      .shift_wr_bank (shift_wr_bank),
+      .shift_wr_beam (shift_wr_beam),
+      .shift_wr_data (shift_wr_data),
+      .coef_rd_en    (coef_rd_en),
+      .coef_rd_bank  (coef_rd_bank),
+      .coef_rd_beam  (coef_rd_beam),
+      .coef_rd_elem  (coef_rd_elem),
+      .coef_rd_tap   (coef_rd_tap),
+      .coef_rd_q     (coef_rd_q),
+      .coef_rd_valid (coef_rd_valid),
+      .coef_rd_data  (coef_rd_data),
+      .shift_regs    (shift_regs),
+      .master_sel    (master_sel),
+      .shadow_state  (shadow_state),
+      .beam_map      (beam_map),
+      .sw_ctrl_we    (sw_ctrl_we),
+      .sw_ready      (sw_ready),
+      .sw_discard    (sw_discard),
+      .sw_ctrl_err   (sw_ctrl_err),
+      .sw_req_valid  (sw_req_valid),
+      .sw_req_ready  (req_ready[`LSBF_SRC_SW]),
+      .sw_req_kind   (sw_req_kind),
+      .sw_req_beam   (sw_req_beam),
+      .sw_req_imm    (sw_req_imm),
+      .sw_req_ts     (sw_req_ts),
+      .sw_req_arg0   (sw_req_arg0),
+      .sw_req_arg1   (sw_req_arg1),
+      .rsp_valid     (rsp_valid),
+      .rsp_src       (rsp_src),
+      .rsp_refused   (rsp_refused),
+      .rsp_reason    (rsp_reason),
+      .rsp_now       (rsp_now),
+      .rsp_ts        (rsp_ts),
+      .queue_count   (queue_count),
+      .late_ts       (late_ts),
+      .late_info     (late_info),
+      .ev_cancel     (ev_cancel),
+      .cancel_num    (cancel_num),
+      .hw_events     (hw_events),
+      .irq           (irq)
+  );
+
+  lsbf_sequencer #(
+      .N_BEAM(N_BEAM)
+  ) u_sequencer (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl_rst        (ctl_rst),
+      .ctl_rst_start  (ctl_rst_start),
+      .ts_now         (ts_now),
+      .load_pending   (load_pending),
+      .load_done      (load_done),
+      .req_valid      (req_valid),
+      .req_ready      (req_ready),
+      .req_kind       (req_kind),
+      .req_beam       (req_beam),
+      .req_imm        (req_imm),
+      .req_ts         (req_ts),
+      .req_arg0       (req_arg0),
+      .req_arg1       (req_arg1),
+      .rsp_valid      (rsp_valid),
+      .rsp_src        (rsp_src),
+      .rsp_refused    (rsp_refused),
+      .rsp_reason     (rsp_reason),
+      .rsp_now        (rsp_now),
+      .rsp_ts         (rsp_ts),
+      .shadow_state   (shadow_state),
+      .swap_queued    (swap_queued),
+      .swap_cancel    (swap_cancel),
+      .apply_swap     (apply_swap),
+      .apply_nco      (apply_nco),
+      .apply_freq     (apply_freq),
+      .apply_rate     (apply_rate),
+      .apply_map      (apply_map),
+      .apply_map_word (apply_map_word),
+      .queue_count    (queue_count),
+      .ev_late        (ev_late),
+      .ev_full        (ev_full),
+      .ev_swap_refused(ev_swap_refused),
+      .ev_invalid     (ev_invalid),
+      .ev_cancel      (ev_cancel),
+      .cancel_num     (cancel_num),
+      .late_ts        (late_ts),
+      .late_info      (late_info)
+  );
+
+  lsbf_beam_state #(
+      .N_BEAM(N_BEAM)
+  ) u_beam_state (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctl_rst_start (ctl_rst_start),
+      .sw_ctrl_we    (sw_ctrl_we),
+      .sw_ready      (sw_ready),
+      .sw_discard    (sw_discard),
+      .sw_ctrl_err   (sw_ctrl_err),
+      .gen_ready     ({N_BEAM{1'b0}}),
+      .ho_discard    ({N_BEAM{1'b0}}),
+      .swap_queued   (swap_queued),
+      .swap_cancel   (swap_cancel),
+      .apply_swap    (apply_swap),
+      .apply_map     (apply_map),
+      .apply_map_word(apply_map_word),
+      .master_sel    (master_sel),
+      .shadow_state  (shadow_state),
+      .beam_map      (beam_map),
+      .swap_done     (swap_done)
+  );
+
+  lsbf_ingest #(
+      .N_ELEM(N_ELEM)
+  ) u_ingest (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rx_rst       (rx_rst),
+      .s_elem_tvalid(s_elem_tvalid),
+      .s_elem_tdata (s_elem_tdata),
+      .ts_now       (ts_now),
+      .elem_en      (elem_en),
+      .cfg_dc       (cfg_dc),
+      .cfg_gain_i   (cfg_gain_i),
+      .cfg_gain_q   (cfg_gain_q),
+      .cfg_skew     (cfg_skew),
+      .cnt_clr      (cnt_clr),
+      .x_valid      (x_valid),
+      .x_data       (x_data),
+      .x_any        (x_any),
+      .x_ts         (x_ts),
+      .fs_cnt       (fs_cnt),
+      .sat_cnt      (sat_cnt),
+      .miss_cnt     (miss_cnt),
+      .sat_event    (ingest_sat_event)
+  );
+
+  lsbf_coef_bank #(
+      .N_ELEM(N_ELEM),
+      .N_BEAM(N_BEAM),
+      .N_TAP (N_TAP)
+  ) u_coef_bank (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_en        (coef_wr_en),
+      .wr_bank      (coef_wr_bank),
+      .wr_beam      (coef_wr_beam),
+      .wr_elem      (coef_wr_elem),
+      .wr_tap       (coef_wr_tap),
+      .wr_q         (coef_wr_q),
+      .wr_data      (coef_wr_data),
+      .wr_strb      (coef_wr_strb),
+      .shift_wr_en  (shift_wr_en),
+      .shift_wr_bank(shift_wr_bank),
+      .shift_wr_beam(shift_wr_beam),
+      .shift_wr_data(shift_wr_data),
+      .rd_en        (coef_rd_en),
+      .rd_bank      (coef_rd_bank),
+      .rd_beam      (coef_rd_beam),
+      .rd_elem      (coef_rd_elem),
+      .rd_tap       (coef_rd_tap),
+      .rd_q         (coef_rd_q),
+      .rd_valid     (coef_rd_valid),
+      .rd_data      (coef_rd_data),
+      .shift_regs   (shift_regs),
+      .master_sel   (master_sel),
+      .comb_coef    (comb_coef),
+      .comb_shift   (comb_shift)
+  );
+
+  lsbf_combiner #(
+      .N_ELEM(N_ELEM),
+      .N_BEAM(N_BEAM),
+      .N_TAP (N_TAP)
+  ) u_combiner (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rx_rst (rx_rst),
+      .x_data (x_data),
+      .x_any  (x_any),
+      .x_ts   (x_ts),
+      .coef   (comb_coef),
+      .shift  (comb_shift),
+      .z_data (z_data),
+      .z_valid(z_valid),
+      .z_ts   (z_ts),
+      .z_sat  (z_sat)
+  );
+
+  genvar beam;
+  generate
+    for (beam = 0; beam < N_BEAM; beam = beam + 1) begin : g_nco
+      lsbf_nco u_nco (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .load     (apply_nco[beam]),
+          .load_freq(apply_freq[beam*`LSBF_FREQ_W+:`LSBF_FREQ_W]),
+          .load_rate(apply_rate[beam*`LSBF_RATE_W+:`LSBF_RATE_W]),
+          .rx_cos   (rx_cos[beam*`LSBF_SINCOS_W+:`LSBF_SINCOS_W]),
+          .rx_sin   (rx_sin[beam*`LSBF_SINCOS_W+:`LSBF_SINCOS_W]),
+          .freq_now (nco_freq[beam*`LSBF_FREQ_W+:`LSBF_FREQ_W]),
+          .rate_now (nco_rate[beam*`LSBF_RATE_W+:`LSBF_RATE_W]),
+          .phase_now(nco_phase[beam*`LSBF_PHASE_W+:`LSBF_PHASE_W])
+      );
+    end
+  endgenerate
+
+  lsbf_rotator #(
+      .N_BEAM(N_BEAM)
+  ) u_rotator (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rx_rst   (rx_rst),
+      .in_valid (z_valid),
+      .in_ts    (z_ts),
+      .in_data  (z_data),
+      .in_sat   (z_sat),
+      .in_cos   (rx_cos),
+      .in_sin   (rx_sin),
+      .out_valid(r_valid),
+      .out_ts   (r_ts),
+      .out_data (r_data),
+      .out_sat  (r_sat)
+  );
+
+  lsbf_beam_out #(
+      .N_BEAM(N_BEAM)
+  ) u_beam_out (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rx_rst       (rx_rst),
+      .in_valid     (r_valid),
+      .in_ts        (r_ts),
+      .in_data      (r_data),
+      .in_sat       (r_sat),
+      .beam_map     (beam_map),
+      .mast_idx     (mast_idx),
+      .cnt_clr      (cnt_clr),
+      .m_beam_tvalid(m_beam_tvalid),
+      .m_beam_tdata (m_beam_tdata),
+      .m_beam_tuser (m_beam_tuser),
+      .m_beam_tid   (m_beam_tid),
+      .sat_cnt      (out_sat_cnt),
+      .sat_event    (out_sat_event)
+  );
 
 endmodule
