@@ -19,9 +19,11 @@ TABLE = os.path.join(ROOT, "dv/mutants.tsv")
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "result"]
 
 CONTROL_FILES = ["lsbf_sequencer.v", "lsbf_beam_state.v", "lsbf_timebase.v", "lsbf_regs.v",
+                 "lsbf_regs_glb.v", "lsbf_regs_beam.v", "lsbf_regs_elem.v", "lsbf_regs_coef.v",
                  "lsbf_axil_slave.v", "lsbf_irq.v"]
-DATA_FILES = ["lsbf_ingest.v", "lsbf_coef_bank.v", "lsbf_combiner.v", "lsbf_nco.v",
-              "lsbf_rotator.v", "lsbf_beam_out.v", "lsbf_cordic.v"]
+DATA_FILES = ["lsbf_ingest.v", "lsbf_ingest_lane.v", "lsbf_coef_bank.v", "lsbf_combiner.v",
+              "lsbf_csa_tree.v", "lsbf_cmul.v", "lsbf_nco.v", "lsbf_rotator.v", "lsbf_beam_out.v",
+              "lsbf_cordic.v"]
 
 # Operators in the order they are tried on a drawn line
 OPERATORS = [
