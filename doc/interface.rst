@@ -165,7 +165,11 @@ pending no queued command is applied, and in the load cycle every queued
 command is cancelled (see Timed commands). ``TS_LOAD_ARM`` clears and
 ``INT_STAT.TS_LOADED`` sets in the load cycle. A ``frame_sync`` while a load
 is pending is ignored. After a load, the next boundary is
-``TS_LOAD + FRAME_LEN``.
+``TS_LOAD + FRAME_LEN``. ``FRAME_NEXT`` changes only at a boundary or a
+load, and with ``FRAME_LEN`` at 0 it holds the last boundary.
+
+Timestamps are compared as unsigned numbers and never wrap in service, so
+``TS_LOAD`` must stay below 2^63.
 
 .. list-table::
    :header-rows: 1
