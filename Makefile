@@ -10,24 +10,23 @@ RTL_LIST = rtl/lsbf.f
 TB_LIST = dv/tb.f
 
 # Builds checked by lint: default, smallest and largest of the sweep
-LINT_BUILDS = \
-	N_ELEM=16,N_BEAM=4,N_TAP=3,N_MAST=64 \
-	N_ELEM=4,N_BEAM=1,N_TAP=1,N_MAST=16 \
-	N_ELEM=32,N_BEAM=4,N_TAP=5,N_MAST=256
+LINT_default = -GN_ELEM=16 -GN_BEAM=4 -GN_TAP=3 -GN_MAST=64
+LINT_small = -GN_ELEM=4 -GN_BEAM=1 -GN_TAP=1 -GN_MAST=16
+LINT_large = -GN_ELEM=32 -GN_BEAM=4 -GN_TAP=5 -GN_MAST=256
+LINT_BUILDS = default small large
 
-.PHONY: all lint test elab synth model-test mutants clean
+.PHONY: all lint test elab synth model-test mutants clean mutants-ci formal $(addprefix lint-,$(LINT_BUILDS))
 
 all: lint test elab
 
-lint:
-	@set -e; for build in $(LINT_BUILDS); do \
-	  params=$$(echo $$build | tr ',' ' ' | sed 's/\([A-Z_]*=\)/-G\1/g'); \
-	  echo "lint: verilator $$build"; \
-	  verilator --lint-only -Wall -Irtl -f $(RTL_LIST) --top-module lsbf_top $$params; \
-	  echo "lint: slang $$build"; \
-	  slang -q --top lsbf_top -f $(RTL_LIST) $$params; \
-	done
+lint: $(addprefix lint-,$(LINT_BUILDS))
 	@echo "lint: passed"
+
+$(addprefix lint-,$(LINT_BUILDS)): lint-%:
+	@echo "lint: verilator $* build"
+	@verilator --lint-only -Wall -Irtl -f $(RTL_LIST) --top-module lsbf_top $(LINT_$*)
+	@echo "lint: slang $* build"
+	@slang -q --top lsbf_top -f $(RTL_LIST) $(LINT_$*)
 
 model-test:
 	$(PYTHON) -m pytest -q dv/model
@@ -45,8 +44,21 @@ synth:
 	$(SYNTH_RUN) lsbf_top $(RTL_LIST) syn/lsbf_synth.sdc $(BUILD)/synth 2>&1 | tee $(BUILD)/synth/synth.log
 	$(SYNTH_SUMMARY) $(BUILD)/synth/synth.log
 
+# Quick tests tried in order on each deliberate fault until one fails
+MUTANT_TESTS ?= rx_latency rx_swap_timed ctl_timed ctl_shadow ctl_regs ctl_rst_rx rx_skew rx_interferer rx_random ctl_tsload ctl_same_ts rx_sweep
+
 mutants:
-	$(PYTHON) dv/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants
+	$(PYTHON) dv/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants --update \
+	  --sim "$(SIM_RUN)" --rinit "$(SIM_RINIT)" --tests $(MUTANT_TESTS)
+
+# Rows whose catching test is recorded must still be caught by it
+mutants-ci:
+	$(PYTHON) dv/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants --recorded \
+	  --sim "$(SIM_RUN)" --rinit "$(SIM_RINIT)"
+
+formal:
+	mkdir -p $(BUILD)/formal
+	cd dv/formal && sby -f -d ../../$(BUILD)/formal/seq lsbf_seq.sby
 
 clean:
 	rm -rf $(BUILD)

@@ -167,6 +167,8 @@ def run_row(row, args):
 def run(args):
     rows = read_table()
     selected = [row for row in rows if not args.only or row["id"] in args.only]
+    if args.recorded:
+        selected = [row for row in selected if row["result"] == "killed" and row["test"] not in ("-", "")]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_row(row, args), selected))
     by_id = {row["id"]: row for row in rows}
@@ -194,6 +196,7 @@ def main():
     run_parser.add_argument("--tests", nargs="*", default=[])
     run_parser.add_argument("--only", nargs="*", default=[])
     run_parser.add_argument("--update", action="store_true")
+    run_parser.add_argument("--recorded", action="store_true")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
