@@ -169,6 +169,8 @@ def run(args):
     selected = [row for row in rows if not args.only or row["id"] in args.only]
     if args.recorded:
         selected = [row for row in selected if row["result"] == "killed" and row["test"] not in ("-", "")]
+    else:
+        selected = [row for row in selected if row["result"] in ("killed", "survived", "not run")]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_row(row, args), selected))
     by_id = {row["id"]: row for row in rows}
@@ -188,6 +190,9 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--per-kind", type=int, default=15)
+    apply_parser = sub.add_parser("apply")
+    apply_parser.add_argument("row")
+    apply_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
@@ -200,6 +205,10 @@ def main():
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
+        return 0
+    if args.command == "apply":
+        rows = {row["id"]: row for row in read_table()}
+        print(apply_copy(rows[args.row], os.path.abspath(args.build)))
         return 0
     args.build = os.path.abspath(args.build)
     return run(args)
