@@ -1,0 +1,162 @@
+Landshut-BF design review
+=========================
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and had only the requirements and the plan. They worked concrete cases
+through it and reported the faults they could show. A second reading of the
+plan against the requirements added cases 14 to 19. The table gives each
+failing case, its severity, the fix in the design and the test or run that
+covers it. A finding whose unit is not built yet says so, and the finding is
+also listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A command exactly ``D_MIN`` ahead, and every immediate command, was
+       judged late a second time at a dispatch stage and never applied. Five
+       loads to one NCO filled a staging FIFO and made later commands late.
+     - high
+     - No staging or dispatch. Every entry applies centrally at
+       ``now = T - A``, and lateness is judged once, at insertion.
+     - ``ctl_timed``, ``ctl_nco_burst``, ``rx_swap_immediate``
+   * - 2
+     - Four single-beam swaps for one frame boundary: the first applied, the
+       rest met the next sample as late, and their shadows stayed locked.
+     - high
+     - Every entry with one timestamp applies in the same cycle, combined in
+       queue order. Per-beam shadow states replace the lock.
+     - ``ctl_same_ts``
+   * - 3
+     - A result queued for the next boundary was overwritten in the ready
+       shadow while its swap was queued, so the swapped bank mixed two
+       solutions.
+     - high
+     - Only a free shadow is written. A swap needs a ready shadow. A beam in
+       flight is not retrained.
+     - ``ctl_shadow``, ``ctl_shadow_bits``. Retraining is not built yet.
+   * - 4
+     - The spreader summed beams without their shifts, and on receive the
+       old bank's shift met the new coefficients for about 10 samples.
+     - high
+     - Each consumer reads the bank select through its own delay. The
+       spreader shifts each beam before the sum over beams.
+     - ``rx_swap_timed`` (banks with shifts 15 and 13). The transmit part
+       is not built yet.
+   * - 5
+     - New weights were rotated by the recorded NCO phase only, so the
+       derotated output stepped by the residual phase at every swap.
+     - medium
+     - Coefficients are rotated by ``theta_ref + phi_meas - arg(w^H h)``.
+     - Not built yet (coefficient generator).
+   * - 6
+     - A transmit soft reset across a swap lost the transmit flip and let the
+       generator overwrite live coefficients. A path reset cleared NCO state
+       that the other path used.
+     - high
+     - Master selects, shadow states, beam map and NCO state form a shared
+       beam state cleared by ``rst_n`` only, read by each path through fixed
+       delays.
+     - ``ctl_rst_rx``, ``ctl_rst_tx``, ``ctl_rst_ctl``, ``ctl_rst_n``,
+       ``rx_resets``. The transmit path is not built yet.
+   * - 7
+     - Three 30 dB interferers at 0 dB element SNR put the pre-adaptation
+       correlation peak at noise level, so weak training forced a fallback
+       every time and the beam never adapted.
+     - high
+     - Weakness is judged after the solve on ``h^H u``. The tracked lag moves
+       only on a detected peak.
+     - Not built yet (solver, correlator).
+   * - 8
+     - A backward timestamp load left queued commands to fire 12.5 s later
+       and made every later navigation record look old.
+     - medium
+     - A load cancels the whole queue with its own status. The predictor
+       rebases its last record by the load's delta.
+     - ``ctl_tsload``, ``rx_ts_load``. The predictor is not built yet.
+   * - 9
+     - Weights solved on unfiltered snapshots lost up to 1.3 dB when applied
+       through fractional-delay taps.
+     - high
+     - Snapshots are the element tap lines filtered by the beam's own
+       Lagrange taps.
+     - Not built yet (correlator).
+   * - 10
+     - Eight QR engines need 16,896 cycles at 32 elements, over 12,800.
+     - medium
+     - The engine count is derived from ``N_ELEM``.
+     - Not built yet (solver).
+   * - 11
+     - The element path runs 17 cycles ahead of the beam path, so a training
+       register of ``W`` lags held the wrong samples for the channel vector.
+     - medium
+     - The training shift register spans the lags and the path offset.
+     - Not built yet (correlator).
+   * - 12
+     - Doppler curvature near a mast takes a straight-line NCO 50 Hz off
+       after 5.8 ms.
+     - medium
+     - The tracker posts prediction-only loads every 2^18 samples.
+     - Not built yet (tracker).
+   * - 13
+     - Two 41-bit carry-propagate adds per adder-tree stage leave no room in
+       2.5 ns.
+     - low
+     - Carry-save trees with at most one carry-propagate add per stage.
+     - ``make synth``
+   * - 14
+     - With one training per frame, a residual of exactly one cycle per frame
+       (1 kHz at 1 ms frames) gives no phase error, so the loop holds a
+       1 kHz error.
+     - high
+     - Two training sequences per frame. Frequency is acquired from their
+       phase difference before the phase loop takes over.
+     - Not built yet (correlator, tracker). Rule in the interface
+       specification.
+   * - 15
+     - Weights normalized to ``w^H h = 1`` grow as ``1/|h|``, so a weak
+       mast drives the transmit elements into saturation.
+     - high
+     - A transmit gain per beam and bank, set from the weight norm, replaces
+       the receive shift in the spreader.
+     - Not built yet (spreader). Rule in the interface specification.
+   * - 16
+     - A control-plane reset with a swap queued left the shadow queued for
+       ever, and a swap refused on a full queue left the shadow ready with no
+       way back but to swap.
+     - high
+     - A control-plane reset returns queued and ready shadows to free. A
+       discard moves a ready shadow to free, by software or by the
+       scheduler after a refused swap.
+     - ``ctl_rst_ctl``, ``ctl_shadow``, ``ctl_shadow_bits``
+   * - 17
+     - The channel vector came from unfiltered elements at one lag while the
+       snapshots were filtered, so the solver partly cancelled the wanted
+       signal.
+     - high
+     - The channel vector is correlated from the same Lagrange-filtered
+       signals as the snapshots.
+     - Not built yet (correlator). Rule in the interface specification.
+   * - 18
+     - Weights changed only on frame boundaries put a passing mast in the
+       beam's first null within one 10 ms frame.
+     - high
+     - Between trainings the generator re-steers the held weights and
+       queues swaps at a rate set by the predicted angular speed.
+     - Not built yet (generator, scheduler). Rule in the interface
+       specification.
+   * - 19
+     - A timestamp load inside the apply lead let an applied command land on
+       a sample of the new time base, neither applied at its timestamp nor
+       flagged.
+     - medium
+     - The load takes effect ``D_LOAD = A + 1`` cycles after ``frame_sync``
+       and nothing applies meanwhile, so applied commands land first and the
+       rest are cancelled.
+     - ``ctl_tsload_lead``
