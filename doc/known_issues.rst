@@ -69,9 +69,12 @@ included, its C++ compile did not finish in 25 minutes, because every task
 is inlined into one test process. The receive tests alone build and pass,
 but under Verilator two bound assertions fail that the simulator passes on
 the same runs (the combiner's tree-sum check with random coefficients and the
-beam state's free-to-ready check in ``rx_interferer``). They are not yet
-explained, so they stand here as open, and coverage cannot be measured until
-they are.
+beam state's free-to-ready check in ``rx_interferer``). Both take
+``$past`` of a signal declared inside a generate loop, the pattern that gave
+false failures under Verilator in the receive back end's checker until it was
+rewritten with explicit history registers. That cause is not confirmed for
+these two, so they stand here as open, and coverage cannot be measured until
+they are settled.
 
 Weaknesses
 ----------
