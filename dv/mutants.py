@@ -93,7 +93,8 @@ def read_table():
 
 def write_table(rows):
     with open(TABLE, "w", newline="") as handle:
-        handle.write("# Deliberate test bugs: one-line faults applied to a copy of the RTL, never to the product.\n")
+        handle.write("# Written by dv/mutants.py. Deliberate test bugs: one-line faults applied to a copy "
+                     "of the RTL, never to the product.\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
