@@ -34,6 +34,16 @@ Features not built
        ASAP7 macros
      - Not needed by the built units, which keep their state in registers.
 
+Design-review findings waiting for their units
+-----------------------------------------------
+
+Findings 5, 7, 9, 10, 11, 12, 14, 15, 17 and 18 of the design review, and the
+parts of findings 3, 4, 6, 8 and 16 that concern retraining, the transmit
+path, the geometry predictor and the scheduler's discard after a refused
+swap, have their fix in the interface specification or the plan but no test
+yet, because their units are not built. The planned tests are in the
+verification plan.
+
 Targets not yet measured
 ------------------------
 
