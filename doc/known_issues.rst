@@ -122,6 +122,8 @@ Weaknesses
      - ``DC``, ``GAIN``, ``SKEW`` and ``ELEM_EN`` are checked only when they
        are changed while the receive path is idle.
    * - Synthesis timing before buffering
-     - The netlist timed with ideal clocks and no buffering misses 400 MHz on
-       high-fanout coefficient registers into the multipliers, while the
-       layout estimate meets it. Only place and route will settle this.
+     - The netlist timed with ideal clocks and no buffering misses 400 MHz by
+       204 ps (``make synth``) on high-fanout coefficient registers into the
+       multipliers, while the layout estimate meets it by 64 ps. A second
+       synthesis that copied the coefficient registers reached -198 ps. Only
+       place and route will settle which figure holds.
