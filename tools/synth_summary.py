@@ -13,7 +13,6 @@ def main():
     slack = re.search(r"^worst slack (-?[0-9.]+)", text, re.M)
     tns = re.search(r"^tns (-?[0-9.]+)", text, re.M)
     area = re.search(r"^area ([0-9.]+)", text, re.M)
-    cells = re.search(r"Number of cells:\s+([0-9]+)", text)
     estimate = re.search(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([0-9.]+); "
                          r"the clock of (\d+) ps is (met|missed) (?:with|by) (-?[0-9.]+) ps", text)
     start = re.search(r"^Startpoint (\S+)", text, re.M)
@@ -28,7 +27,7 @@ def main():
     print(f"synth: layout estimate at {period} ps: slack {estimate_slack:+.1f} ps")
     print(f"synth: netlist with ideal clocks and no buffering: worst setup slack {slack.group(1)} ps, "
           f"total negative slack {tns.group(1)} ps")
-    print(f"synth: area {area.group(1)} um2" + (f", {cells.group(1)} cells" if cells else ""))
+    print(f"synth: area {area.group(1)} um2")
     print(f"synth: critical path with ideal clocks {start.group(1)} -> {end.group(1)}")
     if estimate_slack < 0:
         print("synth: FAILED, the layout estimate misses 400 MHz")
