@@ -123,6 +123,58 @@
 `define LSBF_IRQ_VEL_ALARM 19
 `define LSBF_IRQ_SWAP_DONE 20
 
+// Training correlator
+`define LSBF_N_LAG 16
+`define LSBF_LAG_W 4
+`define LSBF_N_SLOT 4
+`define LSBF_SLOT_LEN 256
+`define LSBF_SLOT_ADDR_W 8
+`define LSBF_TRAIN_LEN_W 9
+`define LSBF_STRIDE_W 8
+`define LSBF_STRIDE_MIN 4
+`define LSBF_N_SNAP 64
+`define LSBF_SNAP_IDX_W 6
+`define LSBF_LTAP_W 18
+`define LSBF_LTAP_FRAC 16
+`define LSBF_EREF_W 48
+`define LSBF_SNAPE_W 48
+`define LSBF_PHI_W 16
+`define LSBF_SPACING_W 32
+
+// Block floating point of the channel vector and the weights
+`define LSBF_MANT_W 24
+`define LSBF_MANT_CPLX_W 48
+`define LSBF_EXP_W 8
+
+// Solver and generator settings
+`define LSBF_LOAD_W 16
+`define LSBF_LOAD_FRAC 12
+`define LSBF_QTH_W 16
+`define LSBF_QTH_FRAC 16
+`define LSBF_PEAK_TH_W 8
+`define LSBF_PEAK_TH_FRAC 4
+`define LSBF_DIR_W 16
+`define LSBF_DIR_FRAC 14
+`define LSBF_CARRIER_W 16
+`define LSBF_CARRIER_FRAC 14
+`define LSBF_POS_W 16
+`define LSBF_POS_FRAC 12
+`define LSBF_FS_REF_W 24
+`define LSBF_FS_REF_FRAC 24
+`define LSBF_TX_LEVEL_W 16
+`define LSBF_TXG_MANT_W 8
+`define LSBF_TXG_SHIFT_W 5
+`define LSBF_TXG_W 13
+
+// Navigation and mast table
+`define LSBF_MAST_W 128
+`define LSBF_MAST_IDX_MAX_W 8
+`define LSBF_RANGE_W 32
+`define LSBF_GEO_PERIOD 400
+
+// Register windows served by units, request held until acknowledged
+`define LSBF_WIN_ACK_MIN 1
+
 // Navigation record
 `define LSBF_NAV_W 160
 

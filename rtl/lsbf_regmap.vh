@@ -187,6 +187,107 @@
 // Interrupt enables after reset
 `define LSBF_INT_STAT_EN_RESET 21'h1F_FFFF
 
+// Unit windows
+`define LSBF_WIN_MAST_BITS 15:12
+`define LSBF_WIN_MAST 4'h1
+`define LSBF_WIN_TRAIN_BITS 15:12
+`define LSBF_WIN_TRAIN 4'h2
+`define LSBF_WIN_HW_BITS 15:11
+`define LSBF_WIN_HW 5'b0_0110
+`define LSBF_WIN_SNAP_BITS 15:15
+`define LSBF_WIN_SNAP 1'b1
+
+// Training slots: slot s sample k at 0x2000 + 0x400 s + 4 k
+`define LSBF_ADDR_TRAIN_SLOT 11:10
+`define LSBF_ADDR_TRAIN_SAMPLE 9:2
+
+// Channel vectors at 0x3000, weights at 0x3400: beam b element e at 0x100 b + 8 e, I then Q
+`define LSBF_ADDR_HW_WEIGHT 10
+`define LSBF_ADDR_HW_BEAM 9:8
+`define LSBF_ADDR_HW_ELEM 7:3
+`define LSBF_ADDR_HW_Q 2
+
+// Snapshots: beam b snapshot n element e at 0x8000 + 0x2000 b + 0x80 n + 4 e
+`define LSBF_ADDR_SNAP_BEAM 14:13
+`define LSBF_ADDR_SNAP_ROW 12:7
+`define LSBF_ADDR_SNAP_ELEM 6:2
+
+// Mast table: entry m word w at 0x1000 + 16 m + 4 w
+`define LSBF_ADDR_MAST_ENTRY 11:4
+`define LSBF_ADDR_MAST_WORD 3:2
+
+// Global registers of the adaptive loop
+`define LSBF_REG_TRAIN_SPACING 8'h98
+`define LSBF_REG_LOAD 8'h9C
+`define LSBF_REG_Q_THRESH 8'hA0
+`define LSBF_REG_PEAK_THRESH 8'hA4
+`define LSBF_REG_TX_LEVEL 8'hA8
+`define LSBF_REG_FS_REF 8'hAC
+`define LSBF_GLB_ADAPT_FIRST 8'h98
+`define LSBF_GLB_ADAPT_LAST 8'hBC
+
+// Global registers of navigation, handover and tracking
+`define LSBF_GLB_NAV_FIRST 8'hC0
+`define LSBF_GLB_NAV_LAST 8'hFC
+
+// Per-beam registers of the adaptive loop
+`define LSBF_BREG_TRAIN_OFFSET 6'h1C
+`define LSBF_BREG_TRAIN_CFG 6'h20
+`define LSBF_BREG_DIR 6'h24
+`define LSBF_BREG_CARRIER 6'h28
+`define LSBF_BREG_TRAIN_CTRL 6'h2C
+`define LSBF_BREG_TRAIN_STAT 6'h30
+`define LSBF_BREG_RESID_FREQ 6'h34
+`define LSBF_BREG_PHI_MEAS 6'h38
+`define LSBF_BREG_THETA_REF 6'h3C
+`define LSBF_BREG_ADAPT_FIRST 6'h1C
+
+// Per-element registers of the adaptive loop
+`define LSBF_EREG_POS 6'h24
+`define LSBF_EREG_ADAPT_FIRST 6'h24
+
+// TRAIN_CFG
+`define LSBF_TRAIN_CFG_LEN 8:0
+`define LSBF_TRAIN_CFG_LAG 15:12
+`define LSBF_TRAIN_CFG_STRIDE 23:16
+`define LSBF_TRAIN_CFG_EN 24
+`define LSBF_TRAIN_CFG_STEER 25
+`define LSBF_TRAIN_CFG_MASK 32'h03FF_F1FF
+`define LSBF_TRAIN_CFG_RESET 32'h0004_0100
+
+// TRAIN_CTRL
+`define LSBF_TRAIN_CTRL_RESTEER 0
+
+// TRAIN_STAT
+`define LSBF_TRAIN_STAT_LAG 3:0
+`define LSBF_TRAIN_STAT_PEAK 7:4
+`define LSBF_TRAIN_STAT_DETECT 8
+`define LSBF_TRAIN_STAT_WEAK 9
+`define LSBF_TRAIN_STAT_FALLBACK 10
+`define LSBF_TRAIN_STAT_BUSY 11
+`define LSBF_TRAIN_STAT_H_EXP 23:16
+`define LSBF_TRAIN_STAT_W_EXP 31:24
+
+// DIR, CARRIER and POS
+`define LSBF_DIR_U 15:0
+`define LSBF_DIR_V 31:16
+`define LSBF_CARRIER_FIELD 15:0
+`define LSBF_CARRIER_RESET 16'h4000
+`define LSBF_POS_X 15:0
+`define LSBF_POS_Y 31:16
+
+// Adaptive globals after reset
+`define LSBF_TRAIN_SPACING_RESET 32'd8000
+`define LSBF_LOAD_RESET 16'h0080
+`define LSBF_Q_THRESH_RESET 16'h1000
+`define LSBF_PEAK_THRESH_RESET 8'h40
+`define LSBF_TX_LEVEL_RESET 16'h4000
+`define LSBF_FS_REF_RESET 24'h03_A83B
+
+// SHIFT0 and SHIFT1 transmit gain fields
+`define LSBF_SHIFT_TX_SHIFT 12:8
+`define LSBF_SHIFT_TX_MANT 23:16
+
 // Bus responses
 `define LSBF_RESP_OKAY 2'b00
 `define LSBF_RESP_SLVERR 2'b10

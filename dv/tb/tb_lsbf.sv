@@ -532,6 +532,9 @@ module tb_lsbf #(
 
   `include "tests/rx_tests.svh"
   `include "tests/ctl_tests.svh"
+  `include "tests/adapt_tests.svh"
+  `include "tests/tx_tests.svh"
+  `include "tests/nav_tests.svh"
 
   // Run the test named by +TEST
   initial begin
@@ -561,6 +564,9 @@ module tb_lsbf #(
     found = 0;
     run_rx_test(test_name, found);
     if (!found) run_ctl_test(test_name, found);
+    if (!found) run_adapt_test(test_name, found);
+    if (!found) run_tx_test(test_name, found);
+    if (!found) run_nav_test(test_name, found);
     if (!found) $fatal(1, "bench: unknown test %s", test_name);
 
     // Let the pipeline drain

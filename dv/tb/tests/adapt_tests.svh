@@ -1,0 +1,5 @@
+// Landshut-BF adapt tests
+
+task automatic run_adapt_test(input string name, output bit found);
+  found = 0;
+endtask

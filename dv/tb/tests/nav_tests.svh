@@ -1,0 +1,5 @@
+// Landshut-BF nav tests
+
+task automatic run_nav_test(input string name, output bit found);
+  found = 0;
+endtask

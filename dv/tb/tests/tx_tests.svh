@@ -1,0 +1,5 @@
+// Landshut-BF tx tests
+
+task automatic run_tx_test(input string name, output bit found);
+  found = 0;
+endtask
