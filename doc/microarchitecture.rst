@@ -223,13 +223,20 @@ Signal             Dir   Meaning (direction seen from the unit)
 ``win_err``        out   ``SLVERR`` with ``win_ack``
 =================  ====  ========================================================
 
+A write takes effect at the end of its ``win_ack`` cycle, and ``BVALID``
+rises in the next cycle. A register read returns the values of the cycle in
+which ``win_req`` rose, and a RAM read the contents at the read, so
+``RVALID`` rises two cycles after ``win_ack`` or later. A unit with plain
+registers acknowledges in the second cycle of the request.
+
 ========================  ===================================  ====================
 Window                    Addresses                            Unit
 ========================  ===================================  ====================
 ``adp``                   0x098 to 0x0BC, per-beam 0x1C to     ``lsbf_regs_adapt``
                           0x3C, per-element 0x24 to 0x3C,
                           0x3000 to 0x37FF
-``nav``                   0x0C0 to 0x0FC                       ``lsbf_regs_nav``
+``nav``                   0x0C0 to 0x0DC                       ``lsbf_regs_nav``
+``ho``                    0x0E0 to 0x0FC                       ``lsbf_regs_ho``
 ``mst``                   0x1000 to 0x1FFF                     ``lsbf_geometry``
 ``trn``                   0x2000 to 0x2FFF                     ``lsbf_correlator``
 ``snp``                   0x8000 to 0xFFFF                     ``lsbf_correlator``

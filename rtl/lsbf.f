@@ -19,5 +19,6 @@ rtl/lsbf_regs_beam.v
 rtl/lsbf_regs_elem.v
 rtl/lsbf_regs_coef.v
 rtl/lsbf_irq.v
+rtl/lsbf_regs_adapt.v
 rtl/lsbf_regs.v
 rtl/lsbf_top.v

@@ -197,6 +197,15 @@
 `define LSBF_WIN_SNAP_BITS 15:15
 `define LSBF_WIN_SNAP 1'b1
 
+// Window ports of the register block, index of each unit window
+`define LSBF_N_WIN 6
+`define LSBF_WIN_ADP 0
+`define LSBF_WIN_NAV 1
+`define LSBF_WIN_HO 2
+`define LSBF_WIN_MST 3
+`define LSBF_WIN_TRN 4
+`define LSBF_WIN_SNP 5
+
 // Training slots: slot s sample k at 0x2000 + 0x400 s + 4 k
 `define LSBF_ADDR_TRAIN_SLOT 11:10
 `define LSBF_ADDR_TRAIN_SAMPLE 9:2
@@ -228,7 +237,9 @@
 
 // Global registers of navigation, handover and tracking
 `define LSBF_GLB_NAV_FIRST 8'hC0
-`define LSBF_GLB_NAV_LAST 8'hFC
+`define LSBF_GLB_NAV_LAST 8'hDC
+`define LSBF_GLB_HO_FIRST 8'hE0
+`define LSBF_GLB_HO_LAST 8'hFC
 
 // Per-beam registers of the adaptive loop
 `define LSBF_BREG_TRAIN_OFFSET 6'h1C

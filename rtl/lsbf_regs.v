@@ -101,7 +101,15 @@ module lsbf_regs #(
     input  wire                                 ev_cancel,
     input  wire [        `LSBF_QUEUE_CNT_W-1:0] cancel_num,
     input  wire [              `LSBF_IRQ_W-1:0] hw_events,
-    output wire                                 irq
+    output wire                                 irq,
+    output wire [              `LSBF_N_WIN-1:0] win_req,
+    output wire                                 win_we,
+    output wire [             `LSBF_ADDR_W-1:0] win_addr,
+    output wire [             `LSBF_DATA_W-1:0] win_wdata,
+    output wire [             `LSBF_DATA_W-1:0] win_wmask,
+    input  wire [              `LSBF_N_WIN-1:0] win_ack,
+    input  wire [ `LSBF_DATA_W*`LSBF_N_WIN-1:0] win_rdata,
+    input  wire [              `LSBF_N_WIN-1:0] win_err
 );
 
   localparam DW = `LSBF_DATA_W;
@@ -111,8 +119,8 @@ module lsbf_regs #(
   wire push_busy;
   wire push_done;
   wire push_refused;
-  reg rd_s1_valid_reg;
-  reg rd_s2_valid_reg;
+  reg  rd_s1_valid_reg;
+  reg  rd_s2_valid_reg;
 
   // Find the first cycle of each request
   wire rd_busy = rd_s1_valid_reg || rd_s2_valid_reg;
@@ -120,11 +128,36 @@ module lsbf_regs #(
   wire rd_go = reg_req && !reg_we && !rd_busy;
 
   // Decode the window
-  wire sel_glb = reg_addr[`LSBF_WIN_GLB_BITS] == `LSBF_WIN_GLB;
-  wire sel_beam = reg_addr[`LSBF_WIN_BEAM_BITS] == `LSBF_WIN_BEAM;
-  wire sel_elem = reg_addr[`LSBF_WIN_ELEM_BITS] == `LSBF_WIN_ELEM;
+  localparam NW = `LSBF_N_WIN;
+
+  wire [7:0] glb_off = reg_addr[`LSBF_ADDR_GLB_OFF];
+  wire [5:0] beam_off = reg_addr[`LSBF_ADDR_BEAM_OFF];
+  wire [5:0] elem_off = reg_addr[`LSBF_ADDR_ELEM_OFF];
+  wire in_glb = reg_addr[`LSBF_WIN_GLB_BITS] == `LSBF_WIN_GLB;
+  wire in_beam = reg_addr[`LSBF_WIN_BEAM_BITS] == `LSBF_WIN_BEAM;
+  wire in_elem = reg_addr[`LSBF_WIN_ELEM_BITS] == `LSBF_WIN_ELEM;
+  wire glb_adp = glb_off >= `LSBF_GLB_ADAPT_FIRST && glb_off <= `LSBF_GLB_ADAPT_LAST;
+  wire glb_nav = glb_off >= `LSBF_GLB_NAV_FIRST && glb_off <= `LSBF_GLB_NAV_LAST;
+  wire glb_ho = glb_off >= `LSBF_GLB_HO_FIRST;
+  wire beam_adp = beam_off >= `LSBF_BREG_ADAPT_FIRST;
+  wire elem_adp = elem_off >= `LSBF_EREG_ADAPT_FIRST;
+
+  wire sel_glb = in_glb && !glb_adp && !glb_nav && !glb_ho;
+  wire sel_beam = in_beam && !beam_adp;
+  wire sel_elem = in_elem && !elem_adp;
   wire sel_coef = reg_addr[`LSBF_WIN_COEF_BITS] == `LSBF_WIN_COEF;
-  wire sel_none = !(sel_glb || sel_beam || sel_elem || sel_coef);
+
+  wire [NW-1:0] sel_win;
+  assign sel_win[`LSBF_WIN_ADP] = (in_glb && glb_adp) || (in_beam && beam_adp) ||
+      (in_elem && elem_adp) || reg_addr[`LSBF_WIN_HW_BITS] == `LSBF_WIN_HW;
+  assign sel_win[`LSBF_WIN_NAV] = in_glb && glb_nav;
+  assign sel_win[`LSBF_WIN_HO] = in_glb && glb_ho;
+  assign sel_win[`LSBF_WIN_MST] = reg_addr[`LSBF_WIN_MAST_BITS] == `LSBF_WIN_MAST;
+  assign sel_win[`LSBF_WIN_TRN] = reg_addr[`LSBF_WIN_TRAIN_BITS] == `LSBF_WIN_TRAIN;
+  assign sel_win[`LSBF_WIN_SNP] = reg_addr[`LSBF_WIN_SNAP_BITS] == `LSBF_WIN_SNAP;
+
+  wire sel_any_win = sel_win != {NW{1'b0}};
+  wire sel_none = !(sel_glb || sel_beam || sel_elem || sel_coef || sel_any_win);
 
   wire [DW-1:0] wmask = {
     {8{reg_wstrb[3]}}, {8{reg_wstrb[2]}}, {8{reg_wstrb[1]}}, {8{reg_wstrb[0]}}
@@ -318,18 +351,67 @@ module lsbf_regs #(
   );
 
   // Pipeline reads over two wait states
-  reg  [DW-1:0] glb_s1_reg;
-  reg  [DW-1:0] beam_s1_reg;
-  reg  [DW-1:0] elem_s1_reg;
-  reg           err_s1_reg;
-  reg           coef_s1_reg;
-  reg  [DW-1:0] word_s2_reg;
-  reg           err_s2_reg;
-  reg           coef_s2_reg;
+  reg [DW-1:0] glb_s1_reg;
+  reg [DW-1:0] beam_s1_reg;
+  reg [DW-1:0] elem_s1_reg;
+  reg err_s1_reg;
+  reg coef_s1_reg;
+  reg [DW-1:0] word_s2_reg;
+  reg err_s2_reg;
+  reg coef_s2_reg;
 
   // Wait for the bank's data on coefficient reads
 
-  wire          rd_ack = rd_s2_valid_reg && (!coef_s2_reg || coef_rd_valid);
+  reg win_s2_reg;
+  reg win_rd_done_reg;
+  wire rd_ack = rd_s2_valid_reg && (coef_s2_reg ? coef_rd_valid : (!win_s2_reg || win_rd_done_reg));
+
+  // Hold unit window requests until acknowledged
+  reg [DW-1:0] win_rd_data_reg;
+  reg win_rd_err_reg;
+  reg win_s1_reg;
+  reg [DW-1:0] win_pick_data;
+  reg win_pick_err;
+  integer w;
+
+  wire win_hit_ack = (win_ack & sel_win) != {NW{1'b0}};
+
+  always @* begin
+    win_pick_data = {DW{1'b0}};
+    win_pick_err  = 1'b0;
+    for (w = 0; w < NW; w = w + 1) begin
+      if (sel_win[w]) begin
+        win_pick_data = win_pick_data | win_rdata[w*DW+:DW];
+        win_pick_err  = win_pick_err | win_err[w];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      win_rd_done_reg <= 1'b0;
+      win_s1_reg      <= 1'b0;
+      win_s2_reg      <= 1'b0;
+    end else begin
+      if (rd_ack) win_rd_done_reg <= 1'b0;
+      else if (reg_req && !reg_we && win_hit_ack) win_rd_done_reg <= 1'b1;
+      if (rd_go) win_s1_reg <= sel_any_win;
+      if (rd_s1_valid_reg) win_s2_reg <= win_s1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reg_req && !reg_we && win_hit_ack) begin
+      win_rd_data_reg <= win_pick_err ? {DW{1'b0}} : win_pick_data;
+      win_rd_err_reg  <= win_pick_err;
+    end
+  end
+
+  assign win_req = sel_win & {NW{reg_req && (reg_we ? !push_busy : !win_rd_done_reg)}};
+  assign win_we = reg_we;
+  assign win_addr = {reg_addr[`LSBF_ADDR_WORD], 2'b00};
+  assign win_wdata = reg_wdata;
+  assign win_wmask = wmask;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -369,13 +451,14 @@ module lsbf_regs #(
   end
 
   // Finish writes at once, pushes on the sequencer's outcome
-  wire wr_ack = reg_req && reg_we && (push_busy ? push_done : !push_start);
-  wire wr_err = push_busy ? push_refused : acc_err;
+  wire wr_ack = reg_req && reg_we &&
+      (push_busy ? push_done : (sel_any_win ? win_hit_ack : !push_start));
+  wire wr_err = push_busy ? push_refused : (sel_any_win ? win_pick_err : acc_err);
 
   wire [DW-1:0] coef_word = {{(DW - `LSBF_COEF_W) {1'b0}}, coef_rd_data};
 
   assign reg_ack   = wr_ack || rd_ack;
-  assign reg_err   = reg_we ? wr_err : err_s2_reg;
-  assign reg_rdata = coef_s2_reg ? coef_word : word_s2_reg;
+  assign reg_err   = reg_we ? wr_err : (win_s2_reg ? win_rd_err_reg : err_s2_reg);
+  assign reg_rdata = coef_s2_reg ? coef_word : (win_s2_reg ? win_rd_data_reg : word_s2_reg);
 
 endmodule

@@ -1,6 +1,7 @@
 // Landshut-BF top level
 
 `include "lsbf_defs.vh"
+`include "lsbf_regmap.vh"
 
 module lsbf_top #(
     parameter N_ELEM = 16,
@@ -199,6 +200,56 @@ module lsbf_top #(
   wire [17:0] late_info;
   wire [`LSBF_IRQ_W-1:0] hw_events;
 
+  // Unit register windows
+  localparam NW = `LSBF_N_WIN;
+  wire [NW-1:0] win_req;
+  wire win_we;
+  wire [`LSBF_ADDR_W-1:0] win_addr;
+  wire [`LSBF_DATA_W-1:0] win_wdata;
+  wire [`LSBF_DATA_W-1:0] win_wmask;
+  wire [NW-1:0] win_ack;
+  wire [`LSBF_DATA_W*NW-1:0] win_rdata;
+  wire [NW-1:0] win_err;
+
+  // Adaptive loop settings
+  wire [`LSBF_SPACING_W-1:0] cfg_train_spacing;
+  wire [`LSBF_LOAD_W-1:0] cfg_load;
+  wire [`LSBF_QTH_W-1:0] cfg_q_thresh;
+  wire [`LSBF_PEAK_TH_W-1:0] cfg_peak_thresh;
+  wire [`LSBF_TX_LEVEL_W-1:0] cfg_tx_level;
+  wire [`LSBF_FS_REF_W-1:0] cfg_fs_ref;
+  wire [32*N_BEAM-1:0] cfg_train_offset;
+  wire [`LSBF_TRAIN_LEN_W*N_BEAM-1:0] cfg_train_len;
+  wire [`LSBF_LAG_W*N_BEAM-1:0] cfg_train_lag;
+  wire [N_BEAM-1:0] cfg_train_lag_set;
+  wire [`LSBF_STRIDE_W*N_BEAM-1:0] cfg_train_stride;
+  wire [N_BEAM-1:0] cfg_train_en;
+  wire [N_BEAM-1:0] cfg_steer_only;
+  wire [`LSBF_DIR_W*N_BEAM-1:0] cfg_dir_u;
+  wire [`LSBF_DIR_W*N_BEAM-1:0] cfg_dir_v;
+  wire [`LSBF_CARRIER_W*N_BEAM-1:0] cfg_carrier;
+  wire [N_BEAM-1:0] resteer_sw;
+  wire [`LSBF_POS_W*N_ELEM-1:0] cfg_pos_x;
+  wire [`LSBF_POS_W*N_ELEM-1:0] cfg_pos_y;
+
+  // Adaptive loop results
+  wire [`LSBF_LAG_W*N_BEAM-1:0] track_lag;
+  wire [`LSBF_LAG_W*N_BEAM-1:0] peak_lag;
+  wire [N_BEAM-1:0] peak_detect;
+  wire [N_BEAM-1:0] train_busy;
+  wire [`LSBF_EXP_W*N_BEAM-1:0] h_exp;
+  wire [`LSBF_EXP_W*N_BEAM-1:0] w_exp;
+  wire [`LSBF_FREQ_W*N_BEAM-1:0] resid_freq;
+  wire [`LSBF_PHI_W*N_BEAM-1:0] phi_meas1;
+  wire [`LSBF_PHI_W*N_BEAM-1:0] phi_meas2;
+  wire [`LSBF_PHASE_W*N_BEAM-1:0] theta_ref;
+  wire [`LSBF_MANT_CPLX_W*N_BEAM*N_ELEM-1:0] h_flat;
+  wire [`LSBF_MANT_CPLX_W*N_BEAM*N_ELEM-1:0] w_flat;
+  wire sol_valid;
+  wire [1:0] sol_beam;
+  wire sol_fallback;
+  wire sol_weak;
+
   // Collect what the transmit path and the adaptive loop will use
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_later = ^{
@@ -214,9 +265,66 @@ module lsbf_top #(
     tx_conj,
     beam_auto,
     train_slot,
-    req_ready[SRC_N-1:1]
+    req_ready[SRC_N-1:1],
+    cfg_train_spacing,
+    cfg_load,
+    cfg_q_thresh,
+    cfg_peak_thresh,
+    cfg_tx_level,
+    cfg_fs_ref,
+    cfg_train_offset,
+    cfg_train_len,
+    cfg_train_lag,
+    cfg_train_lag_set,
+    cfg_train_stride,
+    cfg_train_en,
+    cfg_steer_only,
+    cfg_dir_u,
+    cfg_dir_v,
+    cfg_carrier,
+    resteer_sw,
+    cfg_pos_x,
+    cfg_pos_y
   };
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Hold the results of units not yet built at rest
+  assign track_lag = {`LSBF_LAG_W * N_BEAM{1'b0}};
+  assign peak_lag = {`LSBF_LAG_W * N_BEAM{1'b0}};
+  assign peak_detect = {N_BEAM{1'b0}};
+  assign train_busy = {N_BEAM{1'b0}};
+  assign h_exp = {`LSBF_EXP_W * N_BEAM{1'b0}};
+  assign w_exp = {`LSBF_EXP_W * N_BEAM{1'b0}};
+  assign resid_freq = {`LSBF_FREQ_W * N_BEAM{1'b0}};
+  assign phi_meas1 = {`LSBF_PHI_W * N_BEAM{1'b0}};
+  assign phi_meas2 = {`LSBF_PHI_W * N_BEAM{1'b0}};
+  assign theta_ref = {`LSBF_PHASE_W * N_BEAM{1'b0}};
+  assign h_flat = {`LSBF_MANT_CPLX_W * N_BEAM * N_ELEM{1'b0}};
+  assign w_flat = {`LSBF_MANT_CPLX_W * N_BEAM * N_ELEM{1'b0}};
+  assign sol_valid = 1'b0;
+  assign sol_beam = 2'd0;
+  assign sol_fallback = 1'b0;
+  assign sol_weak = 1'b0;
+
+  // Refuse accesses to windows of units not yet built
+  localparam [NW-1:0] WIN_STUB = ~(1 << `LSBF_WIN_ADP);
+  reg [NW-1:0] win_stub_ack_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) win_stub_ack_reg <= {NW{1'b0}};
+    else win_stub_ack_reg <= win_req & ~win_stub_ack_reg & WIN_STUB;
+  end
+
+  genvar stub;
+  generate
+    for (stub = 0; stub < NW; stub = stub + 1) begin : g_win_stub
+      if (WIN_STUB[stub]) begin : g_stub
+        assign win_ack[stub] = win_stub_ack_reg[stub];
+        assign win_rdata[stub*`LSBF_DATA_W+:`LSBF_DATA_W] = {`LSBF_DATA_W{1'b0}};
+        assign win_err[stub] = 1'b1;
+      end
+    end
+  endgenerate
 
   // Hold the ports of units not yet built idle
   assign s_tx_tready = {N_BEAM{1'b0}};
@@ -401,7 +509,66 @@ module lsbf_top #(
       .ev_cancel     (ev_cancel),
       .cancel_num    (cancel_num),
       .hw_events     (hw_events),
-      .irq           (irq)
+      .irq           (irq),
+      .win_req       (win_req),
+      .win_we        (win_we),
+      .win_addr      (win_addr),
+      .win_wdata     (win_wdata),
+      .win_wmask     (win_wmask),
+      .win_ack       (win_ack),
+      .win_rdata     (win_rdata),
+      .win_err       (win_err)
+  );
+
+  lsbf_regs_adapt #(
+      .N_ELEM(N_ELEM),
+      .N_BEAM(N_BEAM)
+  ) u_regs_adapt (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .win_req          (win_req[`LSBF_WIN_ADP]),
+      .win_we           (win_we),
+      .win_addr         (win_addr),
+      .win_wdata        (win_wdata),
+      .win_wmask        (win_wmask),
+      .win_ack          (win_ack[`LSBF_WIN_ADP]),
+      .win_rdata        (win_rdata[`LSBF_WIN_ADP*`LSBF_DATA_W+:`LSBF_DATA_W]),
+      .win_err          (win_err[`LSBF_WIN_ADP]),
+      .cfg_train_spacing(cfg_train_spacing),
+      .cfg_load         (cfg_load),
+      .cfg_q_thresh     (cfg_q_thresh),
+      .cfg_peak_thresh  (cfg_peak_thresh),
+      .cfg_tx_level     (cfg_tx_level),
+      .cfg_fs_ref       (cfg_fs_ref),
+      .cfg_train_offset (cfg_train_offset),
+      .cfg_train_len    (cfg_train_len),
+      .cfg_train_lag    (cfg_train_lag),
+      .cfg_train_lag_set(cfg_train_lag_set),
+      .cfg_train_stride (cfg_train_stride),
+      .cfg_train_en     (cfg_train_en),
+      .cfg_steer_only   (cfg_steer_only),
+      .cfg_dir_u        (cfg_dir_u),
+      .cfg_dir_v        (cfg_dir_v),
+      .cfg_carrier      (cfg_carrier),
+      .resteer_sw       (resteer_sw),
+      .cfg_pos_x        (cfg_pos_x),
+      .cfg_pos_y        (cfg_pos_y),
+      .track_lag        (track_lag),
+      .peak_lag         (peak_lag),
+      .peak_detect      (peak_detect),
+      .train_busy       (train_busy),
+      .h_exp            (h_exp),
+      .w_exp            (w_exp),
+      .resid_freq       (resid_freq),
+      .phi_meas1        (phi_meas1),
+      .phi_meas2        (phi_meas2),
+      .theta_ref        (theta_ref),
+      .h_flat           (h_flat),
+      .w_flat           (w_flat),
+      .sol_valid        (sol_valid),
+      .sol_beam         (sol_beam),
+      .sol_fallback     (sol_fallback),
+      .sol_weak         (sol_weak)
   );
 
   lsbf_sequencer #(
