@@ -528,8 +528,7 @@ bytes written. ``AWPROT`` and ``ARPROT`` are ignored. ``SLVERR`` is returned
 for an unmapped address, an address whose index is beyond the build's size,
 a refused shadow or command write, a ``SKEW`` value over 8, an offset that
 no table below lists, and an access to a window of a unit that is not built
-yet (the mast table, training slots, channel vectors and weights, snapshots
-and per-beam offsets 0x1C to 0x3F). Refused writes change nothing, and error
+yet. Refused writes change nothing, and error
 reads return 0. Address bits 1:0 are ignored.
 
 Register types follow the Register Type Description of the SD Host
@@ -781,6 +780,36 @@ Global registers
      - 0x0FE40FE4
      - 7:0 ``RX_MAP`` (2 bits per port), 11:8 ``RX_EN``, 23:16
        ``TX_MAP``, 27:24 ``TX_EN``, as last applied
+   * - 0x098
+     - ``TRAIN_SPACING``
+     - RW
+     - 8000
+     - samples from the first training sequence of a frame to the second
+   * - 0x09C
+     - ``LOAD``
+     - RW
+     - 0x0080
+     - 15:0 diagonal loading factor, 12 fraction bits
+   * - 0x0A0
+     - ``Q_THRESH``
+     - RW
+     - 0x1000
+     - 15:0 weak-training threshold, 16 fraction bits
+   * - 0x0A4
+     - ``PEAK_THRESH``
+     - RW
+     - 0x40
+     - 7:0 peak detection threshold, 4 fraction bits
+   * - 0x0A8
+     - ``TX_LEVEL``
+     - RW
+     - 0x4000
+     - 15:0 transmit level per element
+   * - 0x0AC
+     - ``FS_REF``
+     - RW
+     - 0x03A83B
+     - 23:0 sample rate over the reference carrier, 24 fraction bits
 
 ``BEAM_MAP`` and ``SHADOW_STATE`` show the shared beam state as applied,
 ahead of the consumers by up to ``A`` plus the stage's position. Fields of
@@ -835,8 +864,70 @@ Beam ``b`` starts at 0x100 + 0x40 b.
      - 0
      - 15:0 saturated output samples, saturating, cleared by ``CNT_CLR``
 
-Offsets 0x1C to 0x3F belong to the adaptive loop and return ``SLVERR`` until
-it is built.
+The adaptive loop adds these per-beam registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x1C
+     - ``TRAIN_OFFSET``
+     - RW
+     - 0
+     - first sample of the training window after the frame boundary
+   * - 0x20
+     - ``TRAIN_CFG``
+     - RW
+     - 0x00040100
+     - 8:0 ``LEN`` (1 to 256), 15:12 ``LAG``, 23:16 ``STRIDE`` (4 or more),
+       24 ``EN``, 25 ``STEER``
+   * - 0x24
+     - ``DIR``
+     - RW
+     - 0
+     - 15:0 ``U``, 31:16 ``V``, direction cosines with 14 fraction bits
+   * - 0x28
+     - ``CARRIER``
+     - RW
+     - 0x4000
+     - 15:0 carrier over the reference carrier, 14 fraction bits
+   * - 0x2C
+     - ``TRAIN_CTRL``
+     - RWAC
+     - 0
+     - 0 ``RESTEER``
+   * - 0x30
+     - ``TRAIN_STAT``
+     - RO
+     - 0
+     - 3:0 ``LAG`` tracked, 7:4 ``PEAK`` last peak lag, 8 ``DETECT``, 9
+       ``WEAK``, 10 ``FALLBACK``, 11 ``BUSY``, 23:16 ``H_EXP``, 31:24
+       ``W_EXP``
+   * - 0x34
+     - ``RESID_FREQ``
+     - RO
+     - 0
+     - residual frequency of the last frame, frequency-word units
+   * - 0x38
+     - ``PHI_MEAS``
+     - RO
+     - 0
+     - 15:0 phase of the first sequence, 31:16 of the second, turns times
+       2^16
+   * - 0x3C
+     - ``THETA_REF``
+     - RO
+     - 0
+     - NCO phase at the reference sample of the last window
+
+A ``TRAIN_CFG`` write that would leave ``LEN`` at 0 or above 256, or
+``STRIDE`` below 4, gets ``SLVERR`` and changes nothing. A write that
+includes byte 1 also loads ``LAG`` into the tracked lag. ``WEAK`` and
+``FALLBACK`` describe the beam's last solver result.
 
 Per-element registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -896,6 +987,15 @@ Element ``e`` starts at 0x800 + 0x40 e.
      - RW
      - 0
      - 17:0
+   * - 0x24
+     - ``POS``
+     - RW
+     - see below
+     - 15:0 ``X``, 31:16 ``Y``, position in reference wavelengths with 12
+       fraction bits
+
+After reset ``X`` of element ``e`` is ``(e - (N_ELEM - 1)/2)/2``, a line of
+elements half a wavelength apart centred on the origin, and ``Y`` is 0.
 
 ``DC``, ``GAIN``, ``SKEW``, ``ELEM_EN`` and ``MAST_IDX`` are static
 settings. Samples presented in the cycle ``BVALID`` rises or later use the
@@ -908,6 +1008,19 @@ Coefficient banks
 Coefficient ``k`` of element ``e`` in beam ``b`` of bank ``n`` is at
 0x4000 + 0x2000 n + 0x800 b + 0x40 e + 8 k, with the in-phase part in that
 word and the quadrature part in the next, both in bits 17:0.
+
+Adaptive loop windows
+~~~~~~~~~~~~~~~~~~~~~
+
+Sample ``k`` of training slot ``s`` is at 0x2000 + 0x400 s + 4 k, as a
+complex sample. Element ``e`` of beam ``b``'s channel vector is at
+0x3000 + 0x100 b + 8 e and its weight at 0x3400 + 0x100 b + 8 e, the
+in-phase mantissa in that word and the quadrature mantissa in the next,
+sign-extended from 24 bits. ``TRAIN_STAT.H_EXP`` and ``W_EXP`` hold the
+exponents. These two windows are read only and a write gets ``SLVERR``.
+Element ``e`` of snapshot ``n`` of beam ``b`` is at
+0x8000 + 0x2000 b + 0x80 n + 4 e, as a complex sample. Addresses of beams,
+elements or snapshots beyond the build get ``SLVERR``.
 
 Interrupts
 ~~~~~~~~~~
