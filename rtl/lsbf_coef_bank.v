@@ -21,6 +21,16 @@ module lsbf_coef_bank #(
     input  wire                                             shift_wr_bank,
     input  wire [                                      1:0] shift_wr_beam,
     input  wire [                        `LSBF_SHIFT_W-1:0] shift_wr_data,
+    input  wire [                                      1:0] shift_wr_tx_strb,
+    input  wire [                          `LSBF_TXG_W-1:0] shift_wr_txg_data,
+    input  wire                                             gen_wr_en,
+    input  wire [                                      1:0] gen_wr_beam,
+    input  wire [                                      4:0] gen_wr_elem,
+    input  wire [                                      2:0] gen_wr_tap,
+    input  wire [                    `LSBF_COEF_CPLX_W-1:0] gen_wr_data,
+    input  wire                                             gen_shift_wr_en,
+    input  wire [                        `LSBF_SHIFT_W-1:0] gen_shift_data,
+    input  wire [                          `LSBF_TXG_W-1:0] gen_txg_data,
     input  wire                                             rd_en,
     input  wire                                             rd_bank,
     input  wire [                                      1:0] rd_beam,
@@ -30,14 +40,19 @@ module lsbf_coef_bank #(
     output wire                                             rd_valid,
     output wire [                         `LSBF_COEF_W-1:0] rd_data,
     output wire [               2*`LSBF_SHIFT_W*N_BEAM-1:0] shift_regs,
+    output wire [                 2*`LSBF_TXG_W*N_BEAM-1:0] txg_regs,
     input  wire [                               N_BEAM-1:0] master_sel,
     output wire [`LSBF_COEF_CPLX_W*N_BEAM*N_ELEM*N_TAP-1:0] comb_coef,
-    output wire [                 `LSBF_SHIFT_W*N_BEAM-1:0] comb_shift
+    output wire [                 `LSBF_SHIFT_W*N_BEAM-1:0] comb_shift,
+    output wire [`LSBF_COEF_CPLX_W*N_BEAM*N_ELEM*N_TAP-1:0] tx_coef,
+    output wire [                   `LSBF_TXG_W*N_BEAM-1:0] tx_gain
 );
 
   localparam COEF_W = `LSBF_COEF_W;
   localparam COEF_CPLX_W = `LSBF_COEF_CPLX_W;
   localparam SHIFT_W = `LSBF_SHIFT_W;
+  localparam TXG_W = `LSBF_TXG_W;
+  localparam TXG_SHIFT_W = `LSBF_TXG_SHIFT_W;
   localparam N_SLOT = N_ELEM * N_TAP;
   localparam N_COEF = N_BEAM * N_SLOT;
   localparam BANK_W = COEF_CPLX_W * N_COEF;
@@ -48,6 +63,11 @@ module lsbf_coef_bank #(
   // Count each mux's output register as the last of its A+P-1 select stages
   localparam COEF_SEL_DEPTH = `LSBF_APPLY_LEAD + `LSBF_POS_COEF - 2;
   localparam SHIFT_SEL_DEPTH = `LSBF_APPLY_LEAD + `LSBF_POS_SHIFT - 2;
+  localparam TX_COEF_SEL_DEPTH = `LSBF_APPLY_LEAD + `LSBF_POS_TX_COEF - 2;
+
+  // Select the transmit gain one stage early, as the spreader copies it into
+  // every element before use
+  localparam TX_GAIN_SEL_DEPTH = `LSBF_APPLY_LEAD + `LSBF_POS_TX_GAIN - 3;
 
   genvar word;
   genvar bank;
@@ -55,6 +75,17 @@ module lsbf_coef_bank #(
   genvar slot;
   genvar group;
   genvar bit_index;
+
+  // Find the generator's shadow bank
+  reg     gen_bank;
+  integer gen_index;
+
+  always @* begin
+    gen_bank = 1'b0;
+    for (gen_index = 0; gen_index < N_BEAM; gen_index = gen_index + 1) begin
+      if (gen_wr_beam == gen_index[1:0]) gen_bank = ~master_sel[gen_index];
+    end
+  end
 
   // Store the halfwords, index ((n*N_BEAM+b)*N_SLOT+e*N_TAP+k)*2+q
   wire [COEF_W*N_WORD-1:0] store;
@@ -69,12 +100,16 @@ module lsbf_coef_bank #(
 
       wire hit = wr_en && wr_bank == BANK[0] && wr_beam == BEAM[1:0] && wr_elem == ELEM[4:0] &&
           wr_tap == TAP[2:0] && wr_q == PART[0];
+      wire gen_hit = gen_wr_en && gen_bank == BANK[0] && gen_wr_beam == BEAM[1:0] &&
+          gen_wr_elem == ELEM[4:0] && gen_wr_tap == TAP[2:0];
       reg [COEF_W-1:0] word_reg;
 
-      // Write the strobed bytes
+      // Write the generator's word or the strobed bytes
       always @(posedge clk) begin
         if (!rst_n) begin
           word_reg <= {COEF_W{1'b0}};
+        end else if (gen_hit) begin
+          word_reg <= gen_wr_data[PART*COEF_W+:COEF_W];
         end else if (hit) begin
           if (wr_strb[0]) word_reg[7:0] <= wr_data[7:0];
           if (wr_strb[1]) word_reg[15:8] <= wr_data[15:8];
@@ -86,22 +121,41 @@ module lsbf_coef_bank #(
     end
   endgenerate
 
-  // Store the shifts, per beam {bank 1, bank 0}
+  // Store the shifts and transmit gains, per beam {bank 1, bank 0}
   generate
     for (beam = 0; beam < N_BEAM; beam = beam + 1) begin : g_shift_store
       for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
         localparam BANK = bank;
         localparam BEAM = beam;
 
+        wire reg_hit = shift_wr_bank == BANK[0] && shift_wr_beam == BEAM[1:0];
+        wire gen_hit = gen_shift_wr_en && gen_bank == BANK[0] && gen_wr_beam == BEAM[1:0];
         reg [SHIFT_W-1:0] shift_reg;
+        reg [TXG_SHIFT_W-1:0] tx_shift_reg;
+        reg [TXG_W-TXG_SHIFT_W-1:0] tx_mant_reg;
 
         always @(posedge clk) begin
           if (!rst_n) shift_reg <= {SHIFT_W{1'b0}};
-          else if (shift_wr_en && shift_wr_bank == BANK[0] && shift_wr_beam == BEAM[1:0])
-            shift_reg <= shift_wr_data;
+          else if (gen_hit) shift_reg <= gen_shift_data;
+          else if (reg_hit && shift_wr_en) shift_reg <= shift_wr_data;
+        end
+
+        always @(posedge clk) begin
+          if (!rst_n) tx_shift_reg <= `LSBF_TXG_SHIFT_RESET;
+          else if (gen_hit) tx_shift_reg <= gen_txg_data[TXG_SHIFT_W-1:0];
+          else if (reg_hit && shift_wr_tx_strb[0])
+            tx_shift_reg <= shift_wr_txg_data[TXG_SHIFT_W-1:0];
+        end
+
+        always @(posedge clk) begin
+          if (!rst_n) tx_mant_reg <= `LSBF_TXG_MANT_RESET;
+          else if (gen_hit) tx_mant_reg <= gen_txg_data[TXG_W-1:TXG_SHIFT_W];
+          else if (reg_hit && shift_wr_tx_strb[1])
+            tx_mant_reg <= shift_wr_txg_data[TXG_W-1:TXG_SHIFT_W];
         end
 
         assign shift_regs[(2*beam+bank)*SHIFT_W+:SHIFT_W] = shift_reg;
+        assign txg_regs[(2*beam+bank)*TXG_W+:TXG_W] = {tx_mant_reg, tx_shift_reg};
       end
     end
   endgenerate
@@ -132,6 +186,32 @@ module lsbf_coef_bank #(
       .out_data(shift_sel)
   );
 
+  // Delay the transmit selects from the combiner's
+  wire [N_BEAM-1:0] tx_coef_sel;
+  wire [N_BEAM-1:0] tx_gain_sel;
+
+  lsbf_delay #(
+      .WIDTH(N_BEAM),
+      .DEPTH(TX_COEF_SEL_DEPTH - COEF_SEL_DEPTH),
+      .RESET(1)
+  ) u_tx_coef_sel (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (coef_sel),
+      .out_data(tx_coef_sel)
+  );
+
+  lsbf_delay #(
+      .WIDTH(N_BEAM),
+      .DEPTH(TX_GAIN_SEL_DEPTH - TX_COEF_SEL_DEPTH),
+      .RESET(1)
+  ) u_tx_gain_sel (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (tx_coef_sel),
+      .out_data(tx_gain_sel)
+  );
+
   // Select the active bank for the combiner
   generate
     for (beam = 0; beam < N_BEAM; beam = beam + 1) begin : g_select
@@ -149,6 +229,26 @@ module lsbf_coef_bank #(
 
       assign comb_coef[beam*BEAM_W+:BEAM_W] = coef_reg;
       assign comb_shift[beam*SHIFT_W+:SHIFT_W] = shift_reg;
+    end
+  endgenerate
+
+  // Select the transmit bank for the spreader
+  generate
+    for (beam = 0; beam < N_BEAM; beam = beam + 1) begin : g_tx_select
+      wire [BEAM_W-1:0] bank0_coef = store[beam*BEAM_W+:BEAM_W];
+      wire [BEAM_W-1:0] bank1_coef = store[BANK_W+beam*BEAM_W+:BEAM_W];
+      wire [ TXG_W-1:0] bank0_gain = txg_regs[(2*beam)*TXG_W+:TXG_W];
+      wire [ TXG_W-1:0] bank1_gain = txg_regs[(2*beam+1)*TXG_W+:TXG_W];
+      reg  [BEAM_W-1:0] coef_reg;
+      reg  [ TXG_W-1:0] gain_reg;
+
+      always @(posedge clk) begin
+        coef_reg <= tx_coef_sel[beam] ? bank1_coef : bank0_coef;
+        gain_reg <= tx_gain_sel[beam] ? bank1_gain : bank0_gain;
+      end
+
+      assign tx_coef[beam*BEAM_W+:BEAM_W] = coef_reg;
+      assign tx_gain[beam*TXG_W+:TXG_W]   = gain_reg;
     end
   endgenerate
 

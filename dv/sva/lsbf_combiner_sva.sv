@@ -25,10 +25,22 @@ module lsbf_coef_bank_sva #(
     input logic [                               N_BEAM-1:0] shift_sel,
     input logic [   `LSBF_COEF_W*4*N_BEAM*N_ELEM*N_TAP-1:0] store,
     input logic [`LSBF_COEF_CPLX_W*N_BEAM*N_ELEM*N_TAP-1:0] comb_coef,
-    input logic [                 `LSBF_SHIFT_W*N_BEAM-1:0] comb_shift
+    input logic [                 `LSBF_SHIFT_W*N_BEAM-1:0] comb_shift,
+    input logic [                                      1:0] shift_wr_tx_strb,
+    input logic                                             gen_wr_en,
+    input logic [                                      1:0] gen_wr_beam,
+    input logic                                             gen_shift_wr_en,
+    input logic [                 2*`LSBF_TXG_W*N_BEAM-1:0] txg_regs,
+    input logic [                               N_BEAM-1:0] tx_coef_sel,
+    input logic [                               N_BEAM-1:0] tx_gain_sel,
+    input logic [`LSBF_COEF_CPLX_W*N_BEAM*N_ELEM*N_TAP-1:0] tx_coef,
+    input logic [                   `LSBF_TXG_W*N_BEAM-1:0] tx_gain
 );
 
   localparam SHIFT_W = `LSBF_SHIFT_W;
+  localparam TXG_W = `LSBF_TXG_W;
+  localparam TX_COEF_DELAY = `LSBF_APPLY_LEAD + `LSBF_POS_TX_COEF - 2;
+  localparam TX_GAIN_DELAY = `LSBF_APPLY_LEAD + `LSBF_POS_TX_GAIN - 3;
   localparam BEAM_W = `LSBF_COEF_CPLX_W * N_ELEM * N_TAP;
   localparam BANK_W = BEAM_W * N_BEAM;
   localparam COEF_DELAY = `LSBF_APPLY_LEAD + `LSBF_POS_COEF - 2;
@@ -126,6 +138,87 @@ module lsbf_coef_bank_sva #(
       shift_wr_en && shift_wr_beam < N_BEAM |-> shift_wr_bank != master_sel[shift_wr_beam] &&
       shift_wr_bank != coef_sel[shift_wr_beam] && shift_wr_bank != shift_sel[shift_wr_beam])
   else $error("shift write to beam %0d bank %0d while in use", shift_wr_beam, shift_wr_bank);
+
+  // Check the transmit selects and their muxes
+  a_tx_coef_sel_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age >= TX_COEF_DELAY |-> tx_coef_sel == $past(
+      master_sel, TX_COEF_DELAY
+  ))
+  else $error("transmit coefficient select is not master_sel delayed %0d cycles", TX_COEF_DELAY);
+
+  a_tx_gain_sel_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age >= TX_GAIN_DELAY |-> tx_gain_sel == $past(
+      master_sel, TX_GAIN_DELAY
+  ))
+  else $error("transmit gain select is not master_sel delayed %0d cycles", TX_GAIN_DELAY);
+
+  a_tx_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) age >= 1 |-> !$isunknown(
+      {tx_coef, tx_gain, txg_regs}
+  ))
+  else $error("transmit coefficients or gains unknown after reset");
+
+  for (genvar beam = 0; beam < N_BEAM; beam++) begin : g_tx_beam
+    wire [BEAM_W-1:0] bank0_coef = store[beam*BEAM_W+:BEAM_W];
+    wire [BEAM_W-1:0] bank1_coef = store[BANK_W+beam*BEAM_W+:BEAM_W];
+    wire [ TXG_W-1:0] bank0_gain = txg_regs[(2*beam)*TXG_W+:TXG_W];
+    wire [ TXG_W-1:0] bank1_gain = txg_regs[(2*beam+1)*TXG_W+:TXG_W];
+
+    a_tx_coef_mux :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        age >= 1 |-> tx_coef[beam*BEAM_W+:BEAM_W] == $past(
+        tx_coef_sel[beam] ? bank1_coef : bank0_coef
+    ))
+    else $error("beam %0d transmit coefficients are not the selected bank", beam);
+
+    a_tx_gain_mux :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        age >= 1 |-> tx_gain[beam*TXG_W+:TXG_W] == $past(
+        tx_gain_sel[beam] ? bank1_gain : bank0_gain
+    ))
+    else $error("beam %0d transmit gain is not the selected bank", beam);
+  end
+
+  // Check that transmit selects also miss every written bank
+  a_write_idle_tx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_en && wr_beam < N_BEAM |->
+      wr_bank != tx_coef_sel[wr_beam] && wr_bank != tx_gain_sel[wr_beam])
+  else $error("coefficient write to beam %0d bank %0d while transmit reads it", wr_beam, wr_bank);
+
+  a_txg_write_idle_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (shift_wr_en || |shift_wr_tx_strb) && shift_wr_beam < N_BEAM |->
+      shift_wr_bank != master_sel[shift_wr_beam] && shift_wr_bank != coef_sel[shift_wr_beam] &&
+      shift_wr_bank != shift_sel[shift_wr_beam] && shift_wr_bank != tx_coef_sel[shift_wr_beam] &&
+      shift_wr_bank != tx_gain_sel[shift_wr_beam])
+  else
+    $error("shift or gain write to beam %0d bank %0d while in use", shift_wr_beam, shift_wr_bank);
+
+  // Check that the generator writes a shadow that no consumer reads
+  a_gen_write_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (gen_wr_en || gen_shift_wr_en) && gen_wr_beam < N_BEAM |->
+      coef_sel[gen_wr_beam] == master_sel[gen_wr_beam] &&
+      shift_sel[gen_wr_beam] == master_sel[gen_wr_beam] &&
+      tx_coef_sel[gen_wr_beam] == master_sel[gen_wr_beam] &&
+      tx_gain_sel[gen_wr_beam] == master_sel[gen_wr_beam])
+  else $error("generator write to beam %0d while a consumer still reads its shadow", gen_wr_beam);
+
+  a_gen_beam_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {gen_wr_en, gen_shift_wr_en, shift_wr_tx_strb}
+  ))
+  else $error("generator or gain write strobe unknown after reset");
+
+  // Check that software and the generator never write one beam together
+  a_gen_reg_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (gen_wr_en || gen_shift_wr_en) && (wr_en || shift_wr_en || |shift_wr_tx_strb) |->
+      (wr_en ? wr_beam : shift_wr_beam) != gen_wr_beam)
+  else $error("register and generator writes to beam %0d in one cycle", gen_wr_beam);
 
 endmodule
 
@@ -255,25 +348,34 @@ bind lsbf_coef_bank lsbf_coef_bank_sva #(
     .N_BEAM(N_BEAM),
     .N_TAP (N_TAP)
 ) u_coef_bank_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .wr_en        (wr_en),
-    .wr_bank      (wr_bank),
-    .wr_beam      (wr_beam),
-    .wr_strb      (wr_strb),
-    .shift_wr_en  (shift_wr_en),
-    .shift_wr_bank(shift_wr_bank),
-    .shift_wr_beam(shift_wr_beam),
-    .rd_en        (rd_en),
-    .rd_valid     (rd_valid),
-    .rd_data      (rd_data),
-    .shift_regs   (shift_regs),
-    .master_sel   (master_sel),
-    .coef_sel     (coef_sel),
-    .shift_sel    (shift_sel),
-    .store        (store),
-    .comb_coef    (comb_coef),
-    .comb_shift   (comb_shift)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .wr_en           (wr_en),
+    .wr_bank         (wr_bank),
+    .wr_beam         (wr_beam),
+    .wr_strb         (wr_strb),
+    .shift_wr_en     (shift_wr_en),
+    .shift_wr_bank   (shift_wr_bank),
+    .shift_wr_beam   (shift_wr_beam),
+    .rd_en           (rd_en),
+    .rd_valid        (rd_valid),
+    .rd_data         (rd_data),
+    .shift_regs      (shift_regs),
+    .master_sel      (master_sel),
+    .coef_sel        (coef_sel),
+    .shift_sel       (shift_sel),
+    .store           (store),
+    .comb_coef       (comb_coef),
+    .comb_shift      (comb_shift),
+    .shift_wr_tx_strb(shift_wr_tx_strb),
+    .gen_wr_en       (gen_wr_en),
+    .gen_wr_beam     (gen_wr_beam),
+    .gen_shift_wr_en (gen_shift_wr_en),
+    .txg_regs        (txg_regs),
+    .tx_coef_sel     (tx_coef_sel),
+    .tx_gain_sel     (tx_gain_sel),
+    .tx_coef         (tx_coef),
+    .tx_gain         (tx_gain)
 );
 
 bind lsbf_combiner lsbf_combiner_sva #(

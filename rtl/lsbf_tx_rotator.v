@@ -1,0 +1,89 @@
+// Transmit pre-rotator
+
+`include "lsbf_defs.vh"
+
+module lsbf_tx_rotator #(
+    parameter N_BEAM = 4
+) (
+    input  wire                                clk,
+    input  wire [     `LSBF_CPLX_W*N_BEAM-1:0] v_data,
+    input  wire [   `LSBF_SINCOS_W*N_BEAM-1:0] nco_cos,
+    input  wire [   `LSBF_SINCOS_W*N_BEAM-1:0] nco_sin,
+    input  wire [                  N_BEAM-1:0] tx_conj,
+    output wire [`LSBF_TX_U_CPLX_W*N_BEAM-1:0] u_data
+);
+
+  localparam SAMPLE_W = `LSBF_SAMPLE_W;
+  localparam CPLX_W = `LSBF_CPLX_W;
+  localparam SINCOS_W = `LSBF_SINCOS_W;
+  localparam U_W = `LSBF_TX_U_W;
+  localparam U_CPLX_W = `LSBF_TX_U_CPLX_W;
+  localparam SHIFT = `LSBF_TX_ROT_SHIFT;
+  localparam PROD_W = SAMPLE_W + SINCOS_W + 1;
+
+  // The map stage leaves v at position 2, and the operands must meet sin and
+  // cos in the cycle of position POS_TX_ROT.
+  localparam PAD = `LSBF_POS_TX_ROT - 2;
+
+  wire [CPLX_W*N_BEAM-1:0] v_late;
+
+  // Hold the samples until their phase arrives
+  lsbf_delay #(
+      .WIDTH(CPLX_W * N_BEAM),
+      .DEPTH(PAD),
+      .RESET(0)
+  ) u_pad (
+      .clk     (clk),
+      .rst_n   (1'b1),
+      .in_data (v_data),
+      .out_data(v_late)
+  );
+
+  genvar b;
+  generate
+    for (b = 0; b < N_BEAM; b = b + 1) begin : g_beam
+      wire [SINCOS_W-1:0] sin_in = nco_sin[b*SINCOS_W+:SINCOS_W];
+      reg  [SAMPLE_W-1:0] v_i_reg;
+      reg  [SAMPLE_W-1:0] v_q_reg;
+      reg  [SINCOS_W-1:0] cos_reg;
+      reg  [SINCOS_W-1:0] sin_reg;
+      wire [  PROD_W-1:0] prod_i;
+      wire [  PROD_W-1:0] prod_q;
+      reg  [     U_W-1:0] u_i_reg;
+      reg  [     U_W-1:0] u_q_reg;
+
+      // Register the operands, negating sin for the conjugate rotation
+      // The sine never reaches -2^17, so its negation fits.
+      always @(posedge clk) begin
+        v_i_reg <= v_late[b*CPLX_W+:SAMPLE_W];
+        v_q_reg <= v_late[b*CPLX_W+SAMPLE_W+:SAMPLE_W];
+        cos_reg <= nco_cos[b*SINCOS_W+:SINCOS_W];
+        sin_reg <= tx_conj[b] ? -sin_in : sin_in;
+      end
+
+      // Multiply by (cos + j sin)
+      lsbf_cmul #(
+          .A_W   (SAMPLE_W),
+          .B_W   (SINCOS_W),
+          .STAGES(2)
+      ) u_cmul (
+          .clk (clk),
+          .a_re(v_i_reg),
+          .a_im(v_q_reg),
+          .b_re(cos_reg),
+          .b_im(sin_reg),
+          .p_re(prod_i),
+          .p_im(prod_q)
+      );
+
+      // Round half up, the result always fits
+      always @(posedge clk) begin
+        u_i_reg <= prod_i[PROD_W-1:SHIFT] + {{(U_W - 1) {1'b0}}, prod_i[SHIFT-1]};
+        u_q_reg <= prod_q[PROD_W-1:SHIFT] + {{(U_W - 1) {1'b0}}, prod_q[SHIFT-1]};
+      end
+
+      assign u_data[b*U_CPLX_W+:U_CPLX_W] = {u_q_reg, u_i_reg};
+    end
+  endgenerate
+
+endmodule
