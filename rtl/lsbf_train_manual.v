@@ -1,0 +1,93 @@
+// Manual training window timer
+
+`include "lsbf_defs.vh"
+`include "lsbf_regmap.vh"
+
+module lsbf_train_manual #(
+    parameter N_BEAM = 4
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire                                 ctl_rst,
+    input  wire                                 ctrl_auto,
+    input  wire [                   N_BEAM-1:0] cfg_train_en,
+    input  wire [                32*N_BEAM-1:0] cfg_train_offset,
+    input  wire [`LSBF_TRAIN_SLOT_W*N_BEAM-1:0] train_slot,
+    input  wire                                 frame_boundary,
+    input  wire [               `LSBF_TS_W-1:0] frame_last,
+    output wire                                 treq_valid,
+    input  wire                                 treq_ready,
+    output wire [                          1:0] treq_beam,
+    output wire [               `LSBF_TS_W-1:0] treq_start,
+    output wire [       `LSBF_TRAIN_SLOT_W-1:0] treq_slot,
+    output wire                                 treq_lag_set,
+    output wire [              `LSBF_LAG_W-1:0] treq_lag
+);
+
+  localparam TS_W = `LSBF_TS_W;
+  localparam SLOT_W = `LSBF_TRAIN_SLOT_W;
+  localparam OFFSET_W = 32;
+
+  reg [N_BEAM-1:0] pend_reg;
+  reg [TS_W-1:0] base_reg;
+  reg valid_reg;
+  reg [1:0] beam_reg;
+  reg [TS_W-1:0] start_reg;
+  reg [SLOT_W-1:0] slot_reg;
+  reg [N_BEAM-1:0] pick;
+  reg [1:0] pick_beam;
+  integer i;
+
+  wire stop = ctrl_auto || ctl_rst;
+  wire load = |pend_reg && (!valid_reg || treq_ready);
+
+  // Pick the lowest waiting beam
+  always @(*) begin
+    pick      = {N_BEAM{1'b0}};
+    pick_beam = 2'd0;
+    for (i = N_BEAM - 1; i >= 0; i = i - 1) begin
+      if (pend_reg[i]) begin
+        pick      = {{(N_BEAM - 1) {1'b0}}, 1'b1} << i;
+        pick_beam = i[1:0];
+      end
+    end
+  end
+
+  // Note the windows of each boundary
+  always @(posedge clk) begin
+    if (!rst_n || stop) begin
+      pend_reg <= {N_BEAM{1'b0}};
+      base_reg <= {TS_W{1'b0}};
+    end else if (frame_boundary) begin
+      pend_reg <= cfg_train_en;
+      base_reg <= frame_last;
+    end else if (load) begin
+      pend_reg <= pend_reg & ~pick;
+    end
+  end
+
+  // Present one request at a time
+  always @(posedge clk) begin
+    if (!rst_n || stop) begin
+      valid_reg <= 1'b0;
+      beam_reg  <= 2'd0;
+      start_reg <= {TS_W{1'b0}};
+      slot_reg  <= {SLOT_W{1'b0}};
+    end else if (load) begin
+      valid_reg <= 1'b1;
+      beam_reg <= pick_beam;
+      start_reg <= base_reg + {{(TS_W - OFFSET_W) {1'b0}}, cfg_train_offset[pick_beam*OFFSET_W+:OFFSET_W]};
+      slot_reg <= train_slot[pick_beam*SLOT_W+:SLOT_W];
+    end else if (treq_ready) begin
+      valid_reg <= 1'b0;
+    end
+  end
+
+  assign treq_valid   = valid_reg;
+  assign treq_beam    = beam_reg;
+  assign treq_start   = start_reg;
+  assign treq_slot    = slot_reg;
+  assign treq_lag_set = 1'b0;
+  assign treq_lag     = {`LSBF_LAG_W{1'b0}};
+
+endmodule
