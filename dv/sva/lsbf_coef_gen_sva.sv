@@ -1,0 +1,136 @@
+// Coefficient generator checker
+
+`include "lsbf_defs.vh"
+
+module lsbf_coef_gen_sva #(
+    parameter int N_ELEM = 16,
+    parameter int N_BEAM = 4,
+    parameter int N_TAP  = 3
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             ctl_rst,
+    input logic [`LSBF_SHADOW_W*N_BEAM-1:0] shadow_state,
+    input logic                             gen_wr_en,
+    input logic [                      1:0] gen_wr_beam,
+    input logic [                      4:0] gen_wr_elem,
+    input logic [                      2:0] gen_wr_tap,
+    input logic                             gen_shift_wr_en,
+    input logic [               N_BEAM-1:0] gen_ready,
+    input logic [               N_BEAM-1:0] gen_busy,
+    input logic                             ev_weights_ready,
+    input logic                             abort,
+    input logic                             peak_at_prod,
+    input logic                             write_at_prod
+);
+
+  localparam int N_ITEM = N_ELEM * N_TAP;
+
+  logic [N_BEAM-1:0] free;
+  int writes;
+  int next_elem;
+  int next_tap;
+
+  for (genvar b = 0; b < N_BEAM; b++) begin : g_free
+    assign free[b] = shadow_state[2*b+:2] == `LSBF_SHADOW_FREE;
+  end
+
+  // Count the writes of the current run and follow their order
+  always_ff @(posedge clk) begin
+    if (!rst_n || gen_busy == '0) begin
+      writes <= 0;
+      next_elem <= 0;
+      next_tap <= 0;
+    end else if (gen_wr_en) begin
+      writes <= writes + 1;
+      if (next_tap == N_TAP - 1) begin
+        next_tap  <= 0;
+        next_elem <= next_elem + 1;
+      end else begin
+        next_tap <= next_tap + 1;
+      end
+    end
+  end
+
+  // Check the shadow rule
+  a_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_wr_en |-> free[gen_wr_beam]);
+
+  a_write_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_wr_en |-> gen_busy[gen_wr_beam]);
+
+  a_write_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gen_wr_en |-> int'(gen_wr_elem) == next_elem && int'(gen_wr_tap) == next_tap);
+
+  a_shift_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gen_shift_wr_en |-> free[gen_wr_beam] && gen_busy[gen_wr_beam] && writes == N_ITEM);
+
+  a_ready_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (gen_ready & ~free) == '0);
+
+  a_ready_after_shift :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_ready != '0 |-> $past(gen_shift_wr_en));
+
+  a_shift_then_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gen_shift_wr_en |=> gen_ready != '0 || abort);
+
+  a_ready_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gen_ready));
+
+  a_ready_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (gen_ready & ~gen_busy) == '0);
+
+  a_busy_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gen_busy));
+
+  a_event :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_weights_ready == (gen_ready != '0));
+
+  // Leave a beam whose shadow is taken away
+  for (genvar b = 0; b < N_BEAM; b++) begin : g_leave
+    a_busy_leaves :
+    assert property (@(posedge clk) disable iff (!rst_n) gen_busy[b] && !free[b] |=> !gen_busy[b]);
+  end
+
+  // Stop at once on a control-plane reset
+  a_reset_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_rst |-> !gen_wr_en && !gen_shift_wr_en && gen_ready == '0);
+
+  a_reset_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_rst |=> gen_busy == '0);
+
+  // The normalization of a bank is final before its first write item is scaled
+  a_norm_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) write_at_prod |-> !$past(
+      peak_at_prod, 1
+  ) && !$past(
+      peak_at_prod, 2
+  ));
+
+endmodule
+
+bind lsbf_coef_gen lsbf_coef_gen_sva #(
+    .N_ELEM(N_ELEM),
+    .N_BEAM(N_BEAM),
+    .N_TAP (N_TAP)
+) u_coef_gen_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ctl_rst         (ctl_rst),
+    .shadow_state    (shadow_state),
+    .gen_wr_en       (gen_wr_en),
+    .gen_wr_beam     (gen_wr_beam),
+    .gen_wr_elem     (gen_wr_elem),
+    .gen_wr_tap      (gen_wr_tap),
+    .gen_shift_wr_en (gen_shift_wr_en),
+    .gen_ready       (gen_ready),
+    .gen_busy        (gen_busy),
+    .ev_weights_ready(ev_weights_ready),
+    .abort           (abort),
+    .peak_at_prod    (peak_at_prod),
+    .write_at_prod   (write_at_prod)
+);

@@ -1,0 +1,908 @@
+// Coefficient generator
+
+`include "lsbf_defs.vh"
+
+module lsbf_coef_gen #(
+    parameter N_ELEM = 16,
+    parameter N_BEAM = 4,
+    parameter N_TAP  = 3
+) (
+    input  wire                                        clk,
+    input  wire                                        rst_n,
+    input  wire                                        ctl_rst,
+    input  wire                                        sol_valid,
+    input  wire [                                 1:0] sol_beam,
+    input  wire                                        sol_fallback,
+    input  wire [ `LSBF_MANT_CPLX_W*N_BEAM*N_ELEM-1:0] w_flat,
+    input  wire [ `LSBF_MANT_CPLX_W*N_BEAM*N_ELEM-1:0] h_flat,
+    input  wire [            `LSBF_PHASE_W*N_BEAM-1:0] theta_ref,
+    input  wire [              `LSBF_PHI_W*N_BEAM-1:0] phi_meas1,
+    input  wire [              `LSBF_DIR_W*N_BEAM-1:0] dir_u,
+    input  wire [              `LSBF_DIR_W*N_BEAM-1:0] dir_v,
+    input  wire [          `LSBF_CARRIER_W*N_BEAM-1:0] carrier,
+    input  wire [                          N_BEAM-1:0] steer,
+    input  wire [              `LSBF_POS_W*N_ELEM-1:0] pos_x,
+    input  wire [              `LSBF_POS_W*N_ELEM-1:0] pos_y,
+    input  wire [                  `LSBF_FS_REF_W-1:0] fs_ref,
+    input  wire [                `LSBF_TX_LEVEL_W-1:0] tx_level,
+    input  wire [                          N_BEAM-1:0] resteer_req,
+    input  wire [           `LSBF_SHADOW_W*N_BEAM-1:0] shadow_state,
+    output wire                                        gen_wr_en,
+    output wire [                                 1:0] gen_wr_beam,
+    output wire [                                 4:0] gen_wr_elem,
+    output wire [                                 2:0] gen_wr_tap,
+    output wire [               `LSBF_COEF_CPLX_W-1:0] gen_wr_data,
+    output wire                                        gen_shift_wr_en,
+    output wire [                   `LSBF_SHIFT_W-1:0] gen_shift_data,
+    output wire [                     `LSBF_TXG_W-1:0] gen_txg_data,
+    output wire [                          N_BEAM-1:0] gen_ready,
+    output wire [                          N_BEAM-1:0] gen_busy,
+    output wire                                        ev_weights_ready,
+    output wire [`LSBF_LTAP_W*N_BEAM*N_ELEM*N_TAP-1:0] lag_taps
+);
+
+  // CORDIC gain of ITER micro-rotations times 2^23, from the product of
+  // (1 + 2^-2i) kept with 60 fraction bits
+  // Both constants are evaluated at elaboration, in wide integers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function integer cordic_gain_q23;
+    input integer iterations;
+    reg [63:0] square;
+    reg [63:0] rest;
+    reg [63:0] root;
+    reg [63:0] bit_value;
+    integer i;
+    begin
+      square = 64'd1 << 60;
+      for (i = 0; i < iterations; i = i + 1) square = square + (square >> (2 * i));
+      rest = square >> 14;
+      root = 64'd0;
+      bit_value = 64'd1 << 62;
+      for (i = 0; i < 32; i = i + 1) begin
+        if (rest >= root + bit_value) begin
+          rest = rest - (root + bit_value);
+          root = (root >> 1) + bit_value;
+        end else begin
+          root = root >> 1;
+        end
+        bit_value = bit_value >> 2;
+      end
+      cordic_gain_q23 = root[31:0];
+    end
+  endfunction
+
+  // 2^16 over the CORDIC gain, rounded
+  function [15:0] gain_inverse;
+    input integer gain_q23;
+    reg [63:0] quotient;
+    begin
+      quotient = ((64'd1 << 40) / {32'd0, gain_q23} + 64'd1) >> 1;
+      gain_inverse = quotient[15:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam MANT_W = `LSBF_MANT_W;
+  localparam MANT_CPLX_W = `LSBF_MANT_CPLX_W;
+  localparam ANGLE_W = `LSBF_CORDIC_ANGLE_W;
+  localparam ITER = `LSBF_CORDIC_ITER;
+  localparam DIR_W = `LSBF_DIR_W;
+  localparam CARRIER_W = `LSBF_CARRIER_W;
+  localparam POS_W = `LSBF_POS_W;
+  localparam PHI_W = `LSBF_PHI_W;
+  localparam COEF_W = `LSBF_COEF_W;
+  localparam LTAP_W = `LSBF_LTAP_W;
+  localparam SHIFT_W = `LSBF_SHIFT_W;
+  localparam TXG_W = `LSBF_TXG_W;
+  localparam SHADOW_W = `LSBF_SHADOW_W;
+
+  // Datapath widths
+  localparam GUARD = 4;
+  localparam V_W = MANT_W + 2;
+  localparam ROT_W = V_W + GUARD;
+  localparam VEC_W = 26;
+  localparam MAC_W = V_W + MANT_W;
+  localparam MAC_DROP = 16;
+  localparam ACC_W = MAC_W - MAC_DROP + 6;
+  localparam LOD_W = 48;
+  localparam QA_W = V_W + 6;
+  localparam ENERGY_W = 2 * COEF_W + 12;
+  localparam LAG_ENTRY_N = N_BEAM * N_ELEM * N_TAP;
+
+  // Stage of each register, counted from the issue register
+  localparam ST_POS = 1;
+  localparam ST_GEOM = ST_POS + 5;
+  localparam ST_ANG = ST_GEOM + 1;
+  localparam ST_ROT = ST_ANG + ITER + 1;
+  localparam ST_LAG = ST_GEOM + 2 * N_TAP;
+  localparam ST_PROD = ST_ROT + 2;
+  localparam ST_MOP = ST_ROT + 1;
+  localparam ST_MUL = ST_MOP + 2;
+  localparam ST_SHIFT = ST_PROD + 1;
+  localparam ST_COEF = ST_SHIFT + 1;
+  localparam ST_DC = ST_COEF + 1;
+  localparam ST_SQ = ST_DC + 2;
+  localparam ST_END = ST_SQ;
+
+  // Unit steering weight and its sum over the elements after the CORDIC gain
+  localparam integer STEER_MANT = 8388608;
+  localparam integer STEER_GAIN = cordic_gain_q23(ITER);
+  localparam [31:0] STEER_SUM = N_ELEM * STEER_GAIN;
+  localparam integer STEER_X_INT = STEER_MANT * 16;
+  localparam [ROT_W-1:0] STEER_X = STEER_X_INT[ROT_W-1:0];
+  localparam integer LAST_ELEM_INT = N_ELEM - 1;
+  localparam integer LAST_TAP_INT = N_TAP - 1;
+  localparam [4:0] LAST_ELEM = LAST_ELEM_INT[4:0];
+  localparam [2:0] LAST_TAP = LAST_TAP_INT[2:0];
+  localparam [15:0] GAIN_INV = gain_inverse(STEER_GAIN);
+
+  // Engine states
+  localparam STATE_W = 4;
+  localparam [STATE_W-1:0] S_IDLE = 4'd0;
+  localparam [STATE_W-1:0] S_ISSUE1 = 4'd1;
+  localparam [STATE_W-1:0] S_WAIT1 = 4'd2;
+  localparam [STATE_W-1:0] S_COMBINE = 4'd3;
+  localparam [STATE_W-1:0] S_LOD = 4'd4;
+  localparam [STATE_W-1:0] S_VECTOR = 4'd5;
+  localparam [STATE_W-1:0] S_ROTATE = 4'd6;
+  localparam [STATE_W-1:0] S_ISSUE2 = 4'd7;
+  localparam [STATE_W-1:0] S_GAP = 4'd8;
+  localparam [STATE_W-1:0] S_ISSUE3 = 4'd9;
+  localparam [STATE_W-1:0] S_WAIT3 = 4'd10;
+  localparam [STATE_W-1:0] S_TXG = 4'd11;
+  localparam [STATE_W-1:0] S_SHIFT = 4'd12;
+  localparam [STATE_W-1:0] S_READY = 4'd13;
+
+  localparam [1:0] PASS_SUM = 2'd1;
+  localparam [1:0] PASS_PEAK = 2'd2;
+  localparam [1:0] PASS_WRITE = 2'd3;
+
+  // Metadata carried with every item
+  localparam META_W = 12;
+  localparam M_PASS = 0;
+  localparam M_ELEM = 2;
+  localparam M_TAP = 7;
+  localparam M_LAST = 10;
+  localparam M_TAP_LAST = 11;
+
+  // Tap of zero element delay, as the pipeline computes it
+  // Evaluated at elaboration only, in integer widths.
+  /* verilator lint_off WIDTHEXPAND */
+  function integer zero_tap;
+    input integer k;
+    integer m;
+    integer q;
+    integer q_abs;
+    reg signed [63:0] t;
+    reg signed [63:0] position;
+    begin
+      if (N_TAP == 1) begin
+        zero_tap = 65536;
+      end else begin
+        q = 1;
+        for (m = 0; m < N_TAP; m = m + 1) begin
+          if (m != k) q = q * (k - m);
+        end
+        q_abs = (q < 0) ? -q : q;
+        t = (2097152 + q_abs) / (2 * q_abs);
+        if (q < 0) t = -t;
+        position = (N_TAP - 1) * 32768;
+        for (m = 0; m < N_TAP; m = m + 1) begin
+          if (m != k) t = (t * (position - m * 65536) + 32768) >>> 16;
+        end
+        t = (t + 8) >>> 4;
+        zero_tap = t[31:0];
+      end
+    end
+  endfunction
+  /* verilator lint_on WIDTHEXPAND */
+
+  // Index of the leading one
+  function [6:0] leading_one;
+    input [LOD_W-1:0] x;
+    integer i;
+    begin
+      leading_one = 7'd0;
+      for (i = 0; i < LOD_W; i = i + 1) begin
+        if (x[i]) leading_one = i[6:0];
+      end
+    end
+  endfunction
+
+  // Magnitude bound without a carry chain
+  function [ACC_W-1:0] ones_abs;
+    input [ACC_W-1:0] x;
+    begin
+      ones_abs = x ^ {ACC_W{x[ACC_W-1]}};
+    end
+  endfunction
+
+  genvar b;
+  genvar entry;
+  integer i;
+
+  // Decode the free shadows, padded to four beams for indexing
+  wire [N_BEAM-1:0] shadow_free;
+  wire [3:0] shadow_free_all;
+
+  generate
+    for (b = 0; b < 4; b = b + 1) begin : g_free
+      if (b < N_BEAM) begin : g_beam
+        assign shadow_free[b] = shadow_state[b*SHADOW_W+:SHADOW_W] == `LSBF_SHADOW_FREE;
+        assign shadow_free_all[b] = shadow_free[b];
+      end else begin : g_pad
+        assign shadow_free_all[b] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // Engine state
+  reg [STATE_W-1:0] state_reg;
+  reg [STATE_W-1:0] state_next;
+  reg [5:0] step_reg;
+  reg [1:0] run_beam_reg;
+  reg run_train_reg;
+  reg run_steer_reg;
+
+  wire running = state_reg != S_IDLE;
+  wire [N_BEAM-1:0] run_onehot;
+  wire sol_hit_run = sol_valid && running && sol_beam == run_beam_reg;
+  wire abort = running && (!shadow_free_all[run_beam_reg] || sol_hit_run);
+  wire flush = ctl_rst || abort;
+
+  // Requests, captured results and held training state
+  wire start;
+  wire start_train;
+  wire [1:0] start_beam;
+  wire start_steer;
+  wire [DIR_W-1:0] start_held_u;
+  wire [DIR_W-1:0] start_held_v;
+  wire [CARRIER_W-1:0] start_held_carrier;
+  wire [ANGLE_W-1:0] start_held_rot;
+  wire [MANT_CPLX_W*N_ELEM-1:0] run_weights;
+  wire [ANGLE_W-1:0] run_theta;
+  wire [PHI_W-1:0] run_phi;
+
+  // Run settings
+  reg [DIR_W-1:0] run_u_reg;
+  reg [DIR_W-1:0] run_v_reg;
+  reg [CARRIER_W-1:0] run_carrier_reg;
+  reg [DIR_W-1:0] old_u_reg;
+  reg [DIR_W-1:0] old_v_reg;
+  reg [CARRIER_W-1:0] old_carrier_reg;
+  reg [ANGLE_W-1:0] run_rot_reg;
+  reg [ANGLE_W-1:0] channel_arg_reg;
+
+  // Rotation of a training run
+  wire [ANGLE_W-1:0] rot_value = run_theta + {run_phi, {(ANGLE_W - PHI_W) {1'b0}}} - channel_arg_reg;
+  wire rot_take = state_reg == S_ROTATE && step_reg == 6'd0 && run_train_reg;
+
+  wire finish = state_reg == S_READY && !flush;
+
+  lsbf_coef_gen_req #(
+      .N_ELEM(N_ELEM),
+      .N_BEAM(N_BEAM)
+  ) u_req (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctl_rst           (ctl_rst),
+      .sol_valid         (sol_valid),
+      .sol_beam          (sol_beam),
+      .sol_fallback      (sol_fallback),
+      .w_flat            (w_flat),
+      .theta_ref         (theta_ref),
+      .phi_meas1         (phi_meas1),
+      .dir_u             (dir_u),
+      .dir_v             (dir_v),
+      .carrier           (carrier),
+      .steer             (steer),
+      .resteer_req       (resteer_req),
+      .shadow_free       (shadow_free),
+      .idle              (state_reg == S_IDLE),
+      .run_beam          (run_beam_reg),
+      .run_train         (run_train_reg),
+      .finish            (finish),
+      .rot_take          (rot_take),
+      .rot_value         (rot_value),
+      .start             (start),
+      .start_train       (start_train),
+      .start_beam        (start_beam),
+      .start_steer       (start_steer),
+      .start_held_u      (start_held_u),
+      .start_held_v      (start_held_v),
+      .start_held_carrier(start_held_carrier),
+      .start_held_rot    (start_held_rot),
+      .run_weights       (run_weights),
+      .run_theta         (run_theta),
+      .run_phi           (run_phi)
+  );
+
+  // Mark the running beam
+  generate
+    for (b = 0; b < N_BEAM; b = b + 1) begin : g_run
+      assign run_onehot[b] = running && run_beam_reg == b;
+    end
+  endgenerate
+
+  // Issue counters
+  reg [4:0] issue_elem_reg;
+  reg [2:0] issue_tap_reg;
+  wire issue_elem_last = issue_elem_reg == LAST_ELEM;
+  wire issue_tap_last = issue_tap_reg == LAST_TAP;
+  wire issuing = state_reg == S_ISSUE1 || state_reg == S_ISSUE2 || state_reg == S_ISSUE3;
+  wire issue_pass_last = state_reg == S_ISSUE1 ? issue_elem_last : issue_elem_last && issue_tap_last;
+
+  // Item pipeline: valid bits and metadata
+  reg [ST_END:0] valid_pipe;
+  reg [META_W-1:0] meta_pipe[0:ST_END];
+  wire [1:0] issue_pass = state_reg == S_ISSUE1 ? PASS_SUM : state_reg == S_ISSUE2 ? PASS_PEAK : PASS_WRITE;
+  wire issue_is_tap_last = state_reg == S_ISSUE1 || issue_tap_last;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_pipe <= {(ST_END + 1) {1'b0}};
+    end else begin
+      valid_pipe <= {valid_pipe[ST_END-1:0], issuing};
+    end
+  end
+
+  always @(posedge clk) begin
+    meta_pipe[0] <= {issue_is_tap_last, issue_pass_last, issue_tap_reg, issue_elem_reg, issue_pass};
+    for (i = 1; i <= ST_END; i = i + 1) meta_pipe[i] <= meta_pipe[i-1];
+  end
+
+  // Read an item's fields at a stage
+  wire [4:0] elem_at_issue = meta_pipe[0][M_ELEM+:5];
+  wire [4:0] elem_at_geom = meta_pipe[ST_GEOM][M_ELEM+:5];
+  wire [2:0] tap_at_geom = meta_pipe[ST_GEOM][M_TAP+:3];
+  wire [1:0] pass_at_geom = meta_pipe[ST_GEOM][M_PASS+:2];
+  wire [4:0] elem_at_rot = meta_pipe[ST_ROT][M_ELEM+:5];
+  wire sum_at_rot = valid_pipe[ST_ROT] && meta_pipe[ST_ROT][M_PASS+:2] == PASS_SUM;
+  wire sum_at_mul = valid_pipe[ST_MUL] && meta_pipe[ST_MUL][M_PASS+:2] == PASS_SUM;
+  wire sum_last_at_mul = sum_at_mul && meta_pipe[ST_MUL][M_LAST];
+  wire write_at_prod = valid_pipe[ST_PROD] && meta_pipe[ST_PROD][M_PASS+:2] == PASS_WRITE;
+  wire peak_at_prod = valid_pipe[ST_PROD] && meta_pipe[ST_PROD][M_PASS+:2] == PASS_PEAK;
+  wire write_at_coef = valid_pipe[ST_COEF] && meta_pipe[ST_COEF][M_PASS+:2] == PASS_WRITE && !flush;
+  wire [4:0] elem_at_coef = meta_pipe[ST_COEF][M_ELEM+:5];
+  wire [2:0] tap_at_coef = meta_pipe[ST_COEF][M_TAP+:3];
+  wire write_at_sq = valid_pipe[ST_SQ] && meta_pipe[ST_SQ][M_PASS+:2] == PASS_WRITE;
+  wire elem_done_at_sq = write_at_sq && meta_pipe[ST_SQ][M_TAP_LAST];
+  wire write_last_at_sq = write_at_sq && meta_pipe[ST_SQ][M_LAST];
+
+  // Pad the element fields to 32 entries and four beams for indexing
+  wire [POS_W-1:0] pos_x_all[0:31];
+  wire [POS_W-1:0] pos_y_all[0:31];
+  wire [MANT_CPLX_W-1:0] weight_all[0:31];
+  wire [MANT_CPLX_W-1:0] channel_all[0:127];
+
+  generate
+    for (entry = 0; entry < 128; entry = entry + 1) begin : g_pad_elem
+      localparam ELEM = entry % 32;
+      localparam BEAM = entry / 32;
+
+      if (BEAM < N_BEAM && ELEM < N_ELEM) begin : g_channel
+        assign channel_all[entry] = h_flat[(BEAM*N_ELEM+ELEM)*MANT_CPLX_W+:MANT_CPLX_W];
+      end else begin : g_no_channel
+        assign channel_all[entry] = {MANT_CPLX_W{1'b0}};
+      end
+
+      if (BEAM == 0 && ELEM < N_ELEM) begin : g_elem
+        assign pos_x_all[ELEM]  = pos_x[ELEM*POS_W+:POS_W];
+        assign pos_y_all[ELEM]  = pos_y[ELEM*POS_W+:POS_W];
+        assign weight_all[ELEM] = run_weights[ELEM*MANT_CPLX_W+:MANT_CPLX_W];
+      end else if (BEAM == 0) begin : g_no_elem
+        assign pos_x_all[ELEM]  = {POS_W{1'b0}};
+        assign pos_y_all[ELEM]  = {POS_W{1'b0}};
+        assign weight_all[ELEM] = {MANT_CPLX_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // Register the element's position and the static settings
+  reg [POS_W-1:0] pos_x_reg;
+  reg [POS_W-1:0] pos_y_reg;
+  reg [`LSBF_FS_REF_W-1:0] fs_ref_reg;
+  reg [`LSBF_TX_LEVEL_W-1:0] tx_level_reg;
+
+  always @(posedge clk) begin
+    fs_ref_reg <= fs_ref;
+    tx_level_reg <= tx_level;
+    pos_x_reg <= pos_x_all[elem_at_issue];
+    pos_y_reg <= pos_y_all[elem_at_issue];
+  end
+
+  // Steering phases and element delay
+  wire [ANGLE_W-1:0] phase_new;
+  wire [ANGLE_W-1:0] phase_old;
+  wire [16:0] delay;
+
+  lsbf_coef_gen_geom u_geom (
+      .clk        (clk),
+      .pos_x      (pos_x_reg),
+      .pos_y      (pos_y_reg),
+      .u_new      (run_u_reg),
+      .v_new      (run_v_reg),
+      .carrier_new(run_carrier_reg),
+      .u_old      (old_u_reg),
+      .v_old      (old_v_reg),
+      .carrier_old(old_carrier_reg),
+      .fs_ref     (fs_ref_reg),
+      .phase_new  (phase_new),
+      .phase_old  (phase_old),
+      .delay      (delay)
+  );
+
+  // Lagrange taps, aligned with the rotated weights
+  wire [LTAP_W-1:0] tap_value;
+  wire [LTAP_W-1:0] tap_at_rot;
+  wire [LTAP_W-1:0] tap_at_coef_value;
+
+  lsbf_lagrange #(
+      .N_TAP(N_TAP)
+  ) u_lagrange (
+      .clk  (clk),
+      .delay(delay),
+      .tap  (tap_at_geom),
+      .value(tap_value)
+  );
+
+  lsbf_delay #(
+      .WIDTH(LTAP_W),
+      .DEPTH(ST_ROT - ST_LAG),
+      .RESET(0)
+  ) u_tap_align (
+      .clk     (clk),
+      .rst_n   (1'b1),
+      .in_data (tap_value),
+      .out_data(tap_at_rot)
+  );
+
+  lsbf_delay #(
+      .WIDTH(LTAP_W),
+      .DEPTH(ST_COEF - ST_ROT),
+      .RESET(0)
+  ) u_tap_late (
+      .clk     (clk),
+      .rst_n   (1'b1),
+      .in_data (tap_at_rot),
+      .out_data(tap_at_coef_value)
+  );
+
+  // Select the weight and channel of an element in the running beam
+  wire [MANT_CPLX_W-1:0] weight_at_geom = weight_all[elem_at_geom];
+  wire [MANT_CPLX_W-1:0] weight_at_rot = weight_all[elem_at_rot];
+  wire [MANT_CPLX_W-1:0] channel_at_rot = channel_all[{run_beam_reg, elem_at_rot}];
+
+  // Form the rotation angle and the CORDIC operand
+  wire pass_sum_geom = pass_at_geom == PASS_SUM;
+  wire [ANGLE_W-1:0] angle_base = pass_sum_geom ? {ANGLE_W{1'b0}} : run_rot_reg;
+  wire [ANGLE_W-1:0] angle_old = run_steer_reg ? {ANGLE_W{1'b0}} : phase_old;
+  wire [ANGLE_W-1:0] angle_new = (pass_sum_geom && !run_steer_reg) ? {ANGLE_W{1'b0}} : phase_new;
+  wire signed [V_W-1:0] weight_re = {
+    {(V_W - MANT_W) {weight_at_geom[MANT_W-1]}}, weight_at_geom[MANT_W-1:0]
+  };
+  wire signed [V_W-1:0] weight_im = {
+    {(V_W - MANT_W) {weight_at_geom[MANT_CPLX_W-1]}}, weight_at_geom[MANT_CPLX_W-1:MANT_W]
+  };
+  reg [ANGLE_W-1:0] angle_reg;
+  reg [ROT_W-1:0] rot_x_reg;
+  reg [ROT_W-1:0] rot_y_reg;
+
+  always @(posedge clk) begin
+    angle_reg <= angle_base + angle_old - angle_new;
+    if (run_steer_reg) begin
+      rot_x_reg <= STEER_X;
+      rot_y_reg <= {ROT_W{1'b0}};
+    end else begin
+      rot_x_reg <= {weight_re, {GUARD{1'b0}}};
+      rot_y_reg <= {-weight_im, {GUARD{1'b0}}};
+    end
+  end
+
+  // Rotate the weight
+  // The guard bits and the residual angle are not needed after the rotation
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  ROT_W-1:0] rot_x_out;
+  wire [  ROT_W-1:0] rot_y_out;
+  wire [ANGLE_W-1:0] rot_angle_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lsbf_cordic #(
+      .XY_W   (ROT_W),
+      .ANGLE_W(ANGLE_W),
+      .ITER   (ITER),
+      .VECTOR (0)
+  ) u_rotate (
+      .clk      (clk),
+      .in_x     (rot_x_reg),
+      .in_y     (rot_y_reg),
+      .in_angle (angle_reg),
+      .out_x    (rot_x_out),
+      .out_y    (rot_y_out),
+      .out_angle(rot_angle_out)
+  );
+
+  // Drop the guard bits by truncation
+  wire [V_W-1:0] v_re = rot_x_out[ROT_W-1:GUARD];
+  wire [V_W-1:0] v_im = rot_y_out[ROT_W-1:GUARD];
+
+  // Sum the rotated weights toward the old direction
+  reg signed [QA_W-1:0] qa_re_reg;
+  reg signed [QA_W-1:0] qa_im_reg;
+
+  always @(posedge clk) begin
+    if (state_reg == S_IDLE) begin
+      qa_re_reg <= {QA_W{1'b0}};
+      qa_im_reg <= {QA_W{1'b0}};
+    end else if (sum_at_rot && !run_steer_reg) begin
+      qa_re_reg <= qa_re_reg + {{(QA_W - V_W) {v_re[V_W-1]}}, v_re};
+      qa_im_reg <= qa_im_reg + {{(QA_W - V_W) {v_im[V_W-1]}}, v_im};
+    end
+  end
+
+  // Correlate the weights with the channel vector
+  reg [V_W-1:0] mac_a_re_reg;
+  reg [V_W-1:0] mac_a_im_reg;
+  reg [MANT_W-1:0] mac_h_re_reg;
+  reg [MANT_W-1:0] mac_h_im_reg;
+  wire signed [V_W-1:0] weight_rot_re = {
+    {(V_W - MANT_W) {weight_at_rot[MANT_W-1]}}, weight_at_rot[MANT_W-1:0]
+  };
+  wire signed [V_W-1:0] weight_rot_im = {
+    {(V_W - MANT_W) {weight_at_rot[MANT_CPLX_W-1]}}, weight_at_rot[MANT_CPLX_W-1:MANT_W]
+  };
+
+  always @(posedge clk) begin
+    if (run_steer_reg) begin
+      mac_a_re_reg <= v_re;
+      mac_a_im_reg <= v_im;
+    end else begin
+      mac_a_re_reg <= weight_rot_re;
+      mac_a_im_reg <= -weight_rot_im;
+    end
+    mac_h_re_reg <= channel_at_rot[MANT_W-1:0];
+    mac_h_im_reg <= channel_at_rot[MANT_CPLX_W-1:MANT_W];
+  end
+
+  // The channel phase needs far fewer bits than the products carry
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MAC_W-1:0] prod_rr;
+  wire [MAC_W-1:0] prod_ii;
+  wire [MAC_W-1:0] prod_ri;
+  wire [MAC_W-1:0] prod_ir;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lsbf_coef_gen_mul #(
+      .A_W(V_W),
+      .B_W(MANT_W)
+  ) u_mac_rr (
+      .clk(clk),
+      .a  (mac_a_re_reg),
+      .b  (mac_h_re_reg),
+      .p  (prod_rr)
+  );
+
+  lsbf_coef_gen_mul #(
+      .A_W(V_W),
+      .B_W(MANT_W)
+  ) u_mac_ii (
+      .clk(clk),
+      .a  (mac_a_im_reg),
+      .b  (mac_h_im_reg),
+      .p  (prod_ii)
+  );
+
+  lsbf_coef_gen_mul #(
+      .A_W(V_W),
+      .B_W(MANT_W)
+  ) u_mac_ri (
+      .clk(clk),
+      .a  (mac_a_re_reg),
+      .b  (mac_h_im_reg),
+      .p  (prod_ri)
+  );
+
+  lsbf_coef_gen_mul #(
+      .A_W(V_W),
+      .B_W(MANT_W)
+  ) u_mac_ir (
+      .clk(clk),
+      .a  (mac_a_im_reg),
+      .b  (mac_h_re_reg),
+      .p  (prod_ir)
+  );
+
+  reg signed [ACC_W-1:0] acc_rr_reg;
+  reg signed [ACC_W-1:0] acc_ii_reg;
+  reg signed [ACC_W-1:0] acc_ri_reg;
+  reg signed [ACC_W-1:0] acc_ir_reg;
+
+  always @(posedge clk) begin
+    if (state_reg == S_IDLE) begin
+      acc_rr_reg <= {ACC_W{1'b0}};
+      acc_ii_reg <= {ACC_W{1'b0}};
+      acc_ri_reg <= {ACC_W{1'b0}};
+      acc_ir_reg <= {ACC_W{1'b0}};
+    end else if (sum_at_mul) begin
+      acc_rr_reg <= acc_rr_reg + {{(ACC_W - MAC_W + MAC_DROP) {prod_rr[MAC_W-1]}}, prod_rr[MAC_W-1:MAC_DROP]};
+      acc_ii_reg <= acc_ii_reg + {{(ACC_W - MAC_W + MAC_DROP) {prod_ii[MAC_W-1]}}, prod_ii[MAC_W-1:MAC_DROP]};
+      acc_ri_reg <= acc_ri_reg + {{(ACC_W - MAC_W + MAC_DROP) {prod_ri[MAC_W-1]}}, prod_ri[MAC_W-1:MAC_DROP]};
+      acc_ir_reg <= acc_ir_reg + {{(ACC_W - MAC_W + MAC_DROP) {prod_ir[MAC_W-1]}}, prod_ir[MAC_W-1:MAC_DROP]};
+    end
+  end
+
+  // Combine the channel response and normalize both sums
+  reg [ACC_W-1:0] qh_re_reg;
+  reg [ACC_W-1:0] qh_im_reg;
+  reg [ACC_W-1:0] qa_wide_re_reg;
+  reg [ACC_W-1:0] qa_wide_im_reg;
+  reg [6:0] qh_norm;
+  reg [6:0] qa_norm;
+  reg qh_zero_reg;
+  reg qa_zero_reg;
+
+  wire [ACC_W-1:0] qh_bound = ones_abs(qh_re_reg) | ones_abs(qh_im_reg);
+  wire [ACC_W-1:0] qa_bound = ones_abs(qa_wide_re_reg) | ones_abs(qa_wide_im_reg);
+  wire [6:0] qh_top = leading_one({{(LOD_W - ACC_W) {1'b0}}, qh_bound});
+  wire [6:0] qa_top = leading_one({{(LOD_W - ACC_W) {1'b0}}, qa_bound});
+
+  always @(posedge clk) begin
+    if (state_reg == S_COMBINE) begin
+      qh_re_reg <= acc_rr_reg - acc_ii_reg;
+      qh_im_reg <= acc_ri_reg + acc_ir_reg;
+      if (run_steer_reg) begin
+        qa_wide_re_reg <= {{(ACC_W - 32) {1'b0}}, STEER_SUM};
+        qa_wide_im_reg <= {ACC_W{1'b0}};
+      end else begin
+        qa_wide_re_reg <= {{(ACC_W - QA_W) {qa_re_reg[QA_W-1]}}, qa_re_reg};
+        qa_wide_im_reg <= {{(ACC_W - QA_W) {qa_im_reg[QA_W-1]}}, qa_im_reg};
+      end
+    end
+    if (state_reg == S_LOD) begin
+      qh_norm <= (qh_top > 7'd22) ? qh_top - 7'd22 : 7'd0;
+      qa_norm <= (qa_top > 7'd22) ? qa_top - 7'd22 : 7'd0;
+      qh_zero_reg <= (qh_re_reg | qh_im_reg) == {ACC_W{1'b0}};
+      qa_zero_reg <= (qa_wide_re_reg | qa_wide_im_reg) == {ACC_W{1'b0}};
+    end
+  end
+
+  // Measure the channel phase and the gain toward the direction
+  // Normalized sums fit the CORDIC width, so the upper bits only copy the sign
+  wire vec_second = step_reg == 6'd1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ACC_W-1:0] vec_in_re = vec_second ? $signed(
+      qa_wide_re_reg
+  ) >>> qa_norm : $signed(
+      qh_re_reg
+  ) >>> qh_norm;
+  wire [ACC_W-1:0] vec_in_im = vec_second ? $signed(
+      qa_wide_im_reg
+  ) >>> qa_norm : $signed(
+      qh_im_reg
+  ) >>> qh_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [VEC_W-1:0] vec_x_out;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [VEC_W-1:0] vec_y_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ANGLE_W-1:0] vec_angle_out;
+
+  lsbf_cordic #(
+      .XY_W   (VEC_W),
+      .ANGLE_W(ANGLE_W),
+      .ITER   (ITER),
+      .VECTOR (1)
+  ) u_vector (
+      .clk      (clk),
+      .in_x     (vec_in_re[VEC_W-1:0]),
+      .in_y     (vec_in_im[VEC_W-1:0]),
+      .in_angle ({ANGLE_W{1'b0}}),
+      .out_x    (vec_x_out),
+      .out_y    (vec_y_out),
+      .out_angle(vec_angle_out)
+  );
+
+  reg [VEC_W-1:0] gain_mag_reg;
+
+  always @(posedge clk) begin
+    if (state_reg == S_VECTOR && step_reg == ITER + 1) begin
+      channel_arg_reg <= qh_zero_reg ? {ANGLE_W{1'b0}} : vec_angle_out;
+    end
+    if (state_reg == S_VECTOR && step_reg == ITER + 2) begin
+      gain_mag_reg <= vec_x_out;
+    end
+  end
+
+  // Exponent of the gain toward the direction, floor(log2 |q_a|)
+  wire [VEC_W+16:0] gain_scaled;
+  reg signed [7:0] gain_exp_reg;
+
+  lsbf_coef_gen_mul #(
+      .A_W(VEC_W),
+      .B_W(17)
+  ) u_gain (
+      .clk(clk),
+      .a  (gain_mag_reg),
+      .b  ({1'b0, GAIN_INV}),
+      .p  (gain_scaled)
+  );
+
+  always @(posedge clk) begin
+    if (state_reg == S_ROTATE && step_reg == 6'd2) begin
+      gain_exp_reg <= $signed({1'b0, leading_one({{(LOD_W - VEC_W - 17) {1'b0}}, gain_scaled})}) -
+          8'sd16 + $signed({1'b0, qa_norm});
+    end
+  end
+
+  // Scale the products into the coefficient range
+  wire [COEF_W-1:0] coef_re;
+  wire [COEF_W-1:0] coef_im;
+  wire signed [7:0] norm;
+  wire norm_zero;
+  wire [ENERGY_W-1:0] energy;
+
+  lsbf_coef_gen_scale #(
+      .V_W(V_W)
+  ) u_scale (
+      .clk      (clk),
+      .clear    (state_reg == S_IDLE),
+      .v_re     (v_re),
+      .v_im     (v_im),
+      .tap      (tap_at_rot),
+      .peak_en  (peak_at_prod),
+      .write_en (write_at_prod),
+      .first_tap(tap_at_coef == 3'd0),
+      .elem_done(elem_done_at_sq),
+      .coef_re  (coef_re),
+      .coef_im  (coef_im),
+      .norm     (norm),
+      .norm_zero(norm_zero),
+      .energy   (energy)
+  );
+
+  // Transmit gain
+  wire txg_valid;
+  wire [TXG_W-1:0] txg_value;
+
+  lsbf_coef_gen_txg #(
+      .N_ELEM  (N_ELEM),
+      .ENERGY_W(ENERGY_W)
+  ) u_txg (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (flush),
+      .energy_valid(state_reg == S_TXG && step_reg == 6'd0),
+      .energy      (energy),
+      .tx_level    (tx_level_reg),
+      .txg_valid   (txg_valid),
+      .txg         (txg_value)
+  );
+
+  // Receive shift, 15 - norm + gain exponent, within 0 to 31
+  reg [SHIFT_W-1:0] rx_shift_reg;
+  reg [TXG_W-1:0] txg_reg;
+  wire signed [8:0] rx_shift_raw = 9'sd15 - norm + gain_exp_reg;
+
+  always @(posedge clk) begin
+    if (state_reg == S_WAIT3) begin
+      if (norm_zero || qa_zero_reg || rx_shift_raw < 9'sd0) rx_shift_reg <= {SHIFT_W{1'b0}};
+      else if (rx_shift_raw > 9'sd31) rx_shift_reg <= 5'd31;
+      else rx_shift_reg <= rx_shift_raw[SHIFT_W-1:0];
+    end
+    if (txg_valid) txg_reg <= txg_value;
+  end
+
+  // Step the engine
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      S_IDLE: if (start) state_next = S_ISSUE1;
+      S_ISSUE1: if (issue_pass_last) state_next = S_WAIT1;
+      S_WAIT1: if (sum_last_at_mul) state_next = S_COMBINE;
+      S_COMBINE: state_next = S_LOD;
+      S_LOD: state_next = S_VECTOR;
+      S_VECTOR: if (step_reg == ITER + 2) state_next = S_ROTATE;
+      S_ROTATE: if (step_reg == 6'd2) state_next = S_ISSUE2;
+      S_ISSUE2: if (issue_pass_last) state_next = S_GAP;
+      S_GAP: if (step_reg == 6'd1) state_next = S_ISSUE3;
+      S_ISSUE3: if (issue_pass_last) state_next = S_WAIT3;
+      S_WAIT3: if (write_last_at_sq) state_next = S_TXG;
+      S_TXG: if (txg_valid) state_next = S_SHIFT;
+      S_SHIFT: state_next = S_READY;
+      default: state_next = S_IDLE;
+    endcase
+    if (abort) state_next = S_IDLE;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || ctl_rst) begin
+      state_reg <= S_IDLE;
+      step_reg <= 6'd0;
+      issue_elem_reg <= 5'd0;
+      issue_tap_reg <= 3'd0;
+    end else begin
+      state_reg <= state_next;
+      step_reg  <= (state_next != state_reg) ? 6'd0 : step_reg + 1'b1;
+      if (!issuing || abort) begin
+        issue_elem_reg <= 5'd0;
+        issue_tap_reg  <= 3'd0;
+      end else if (state_reg == S_ISSUE1 || issue_tap_last) begin
+        issue_tap_reg  <= 3'd0;
+        issue_elem_reg <= issue_elem_last ? 5'd0 : issue_elem_reg + 1'b1;
+      end else begin
+        issue_tap_reg <= issue_tap_reg + 1'b1;
+      end
+    end
+  end
+
+  // Latch the run's beam, kind and direction
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_beam_reg  <= 2'd0;
+      run_train_reg <= 1'b0;
+      run_steer_reg <= 1'b0;
+    end else if (start) begin
+      run_beam_reg  <= start_beam;
+      run_train_reg <= start_train;
+      run_steer_reg <= start_steer;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      run_u_reg <= dir_u[start_beam*DIR_W+:DIR_W];
+      run_v_reg <= dir_v[start_beam*DIR_W+:DIR_W];
+      run_carrier_reg <= carrier[start_beam*CARRIER_W+:CARRIER_W];
+      if (start_train) begin
+        old_u_reg <= dir_u[start_beam*DIR_W+:DIR_W];
+        old_v_reg <= dir_v[start_beam*DIR_W+:DIR_W];
+        old_carrier_reg <= carrier[start_beam*CARRIER_W+:CARRIER_W];
+      end else begin
+        old_u_reg <= start_held_u;
+        old_v_reg <= start_held_v;
+        old_carrier_reg <= start_held_carrier;
+      end
+      run_rot_reg <= start_held_rot;
+    end else if (rot_take) begin
+      run_rot_reg <= rot_value;
+    end
+  end
+
+  // Lagrange taps of every beam, zero delay until the first run
+  generate
+    for (entry = 0; entry < LAG_ENTRY_N; entry = entry + 1) begin : g_lag
+      localparam TAP = entry % N_TAP;
+      localparam ELEM = (entry / N_TAP) % N_ELEM;
+      localparam BEAM = entry / (N_TAP * N_ELEM);
+      localparam integer ZERO_INT = zero_tap(TAP);
+      localparam [LTAP_W-1:0] ZERO = ZERO_INT[LTAP_W-1:0];
+
+      reg [LTAP_W-1:0] lag_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || ctl_rst) begin
+          lag_reg <= ZERO;
+        end else if (write_at_coef && run_beam_reg == BEAM[1:0] && elem_at_coef == ELEM[4:0] &&
+                     tap_at_coef == TAP[2:0]) begin
+          lag_reg <= tap_at_coef_value;
+        end
+      end
+
+      assign lag_taps[entry*LTAP_W+:LTAP_W] = lag_reg;
+    end
+  endgenerate
+
+  // Outputs
+  assign gen_wr_en = write_at_coef;
+  assign gen_wr_beam = run_beam_reg;
+  assign gen_wr_elem = elem_at_coef;
+  assign gen_wr_tap = tap_at_coef;
+  assign gen_wr_data = {coef_im, coef_re};
+  assign gen_shift_wr_en = state_reg == S_SHIFT && !flush;
+  assign gen_shift_data = rx_shift_reg;
+  assign gen_txg_data = txg_reg;
+  assign gen_ready = finish ? run_onehot : {N_BEAM{1'b0}};
+  assign gen_busy = run_onehot;
+  assign ev_weights_ready = finish;
+
+endmodule
