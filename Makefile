@@ -7,6 +7,7 @@ BUILD ?= build
 include tools/tools.mk
 
 RTL_LIST = rtl/lsbf.f
+SIM_LIST = dv/sim.f
 TB_LIST = dv/tb.f
 
 # Builds checked by lint: default, smallest and largest of the sweep
@@ -24,16 +25,16 @@ lint: $(addprefix lint-,$(LINT_BUILDS))
 
 $(addprefix lint-,$(LINT_BUILDS)): lint-%:
 	@echo "lint: verilator $* build"
-	@verilator --lint-only -Wall -Irtl -f $(RTL_LIST) --top-module lsbf_top $(LINT_$*)
+	@verilator --lint-only -Wall -Irtl -f $(SIM_LIST) --top-module lsbf_top $(LINT_$*)
 	@echo "lint: slang $* build"
-	@slang -q --top lsbf_top -f $(RTL_LIST) $(LINT_$*)
+	@slang -q --top lsbf_top -f $(SIM_LIST) $(LINT_$*)
 
 model-test:
 	$(PYTHON) -m pytest -q dv/model
 
 test: model-test
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/tests \
-	  --sim "$(SIM_RUN)" --rinit "$(SIM_RINIT)" --rtl $(RTL_LIST) --tb $(TB_LIST) $(TESTS)
+	  --sim "$(SIM_RUN)" --rinit "$(SIM_RINIT)" --rtl $(SIM_LIST) --tb $(TB_LIST) $(TESTS)
 
 elab:
 	$(ELAB_RUN) -f $(RTL_LIST)

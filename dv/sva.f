@@ -7,3 +7,7 @@ dv/sva/lsbf_irq_sva.sv
 dv/sva/lsbf_rx_out_sva.sv
 dv/sva/lsbf_sequencer_sva.sv
 dv/sva/lsbf_timebase_sva.sv
+dv/sva/lsbf_ram_sva.sv
+dv/sva/lsbf_spreader_sva.sv
+dv/sva/lsbf_correlator_sva.sv
+dv/sva/lsbf_coef_gen_sva.sv

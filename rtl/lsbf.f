@@ -2,6 +2,9 @@
 rtl/lsbf_delay.v
 rtl/lsbf_cmul.v
 rtl/lsbf_cordic.v
+rtl/lsbf_recip.v
+rtl/lsbf_ram_sp.v
+rtl/lsbf_ram_1r1w.v
 rtl/lsbf_timebase.v
 rtl/lsbf_ingest_lane.v
 rtl/lsbf_ingest.v
@@ -11,6 +14,23 @@ rtl/lsbf_combiner.v
 rtl/lsbf_nco.v
 rtl/lsbf_rotator.v
 rtl/lsbf_beam_out.v
+rtl/lsbf_tx_input.v
+rtl/lsbf_tx_rotator.v
+rtl/lsbf_tx_element.v
+rtl/lsbf_spreader.v
+rtl/lsbf_corr_beam.v
+rtl/lsbf_corr_elem.v
+rtl/lsbf_corr_snap.v
+rtl/lsbf_corr_lane.v
+rtl/lsbf_correlator.v
+rtl/lsbf_train_manual.v
+rtl/lsbf_coef_gen_mul.v
+rtl/lsbf_coef_gen_geom.v
+rtl/lsbf_lagrange.v
+rtl/lsbf_coef_gen_txg.v
+rtl/lsbf_coef_gen_scale.v
+rtl/lsbf_coef_gen_req.v
+rtl/lsbf_coef_gen.v
 rtl/lsbf_sequencer.v
 rtl/lsbf_beam_state.v
 rtl/lsbf_axil_slave.v

@@ -186,4 +186,111 @@
 `define LSBF_ID_VALUE 32'h4C53_4246
 `define LSBF_VERSION_VALUE 32'h0001_0000
 
+// Transmit path: latency, stage positions relative to the presentation
+// cycle, and formats
+`define LSBF_LAT_TX 25
+`define LSBF_POS_TX_UNDERFLOW 0
+`define LSBF_POS_TX_MAP 1
+`define LSBF_POS_TX_ROT 6
+`define LSBF_POS_TX_COEF 10
+`define LSBF_POS_TX_GAIN 15
+`define LSBF_TX_ROT_LAG 15
+`define LSBF_TX_U_W 18
+`define LSBF_TX_U_CPLX_W 36
+`define LSBF_TX_ROT_SHIFT 17
+`define LSBF_TX_P_W 40
+`define LSBF_TX_Z_W 18
+`define LSBF_TX_CAL_FRAC 16
+`define LSBF_TXG_MANT_RESET 8'h80
+`define LSBF_TXG_SHIFT_RESET 5'd7
+
+// Handover scheduler and Doppler tracker
+`define LSBF_HO_CNT_W 8
+`define LSBF_HO_STEP_W 8
+`define LSBF_HO_MARGIN_W 20
+`define LSBF_HO_MARGIN_MASK 32'h000F_FFFF
+`define LSBF_HO_MARGIN_RESET 32'h0000_0800
+`define LSBF_HO_CTRL_INIT 0
+`define LSBF_HO_CTRL_TRK_RESTART 1
+`define LSBF_HO_CFG_INTERVAL 7:0
+`define LSBF_HO_CFG_DEFER_LIMIT 15:8
+`define LSBF_HO_CFG_STEP 23:16
+`define LSBF_HO_CFG_TRK_EN_LSB 24
+`define LSBF_HO_CFG_TRK_EN_ALL 32'h0F00_0000
+`define LSBF_HO_CFG_ACQ_SHIFT 30:28
+`define LSBF_HO_CFG_MASK 32'h7FFF_FFFF
+`define LSBF_HO_CFG_RESET 32'h2F20_0801
+`define LSBF_HO_ROLE_W 2
+`define LSBF_HO_ROLE_IDLE 2'd0
+`define LSBF_HO_ROLE_SPARE 2'd1
+`define LSBF_HO_ROLE_AHEAD 2'd2
+`define LSBF_HO_ROLE_BEHIND 2'd3
+`define LSBF_HO_DECIDE_LEAD 2048
+`define LSBF_HO_DECIDE_MIN 64
+`define LSBF_HO_SWAP_LEAD 32
+`define LSBF_HO_WIN_LEAD 32
+`define LSBF_HO_RANGE_W 16
+`define LSBF_HO_RANGE_SHIFT 4
+`define LSBF_HO_DT_W 12
+`define LSBF_HO_ADV_MUL 687
+`define LSBF_HO_VEL_SHIFT 12
+`define LSBF_HO_VEL_W 16
+`define LSBF_HO_ADV_SHIFT 32
+`define LSBF_TRK_GAIN_W 16
+`define LSBF_TRK_ACQ_SHIFT_W 3
+`define LSBF_TRK_GAIN_RESET 32'h053E_14F9
+`define LSBF_TRK_CFG_RESET 32'h1000_0000
+`define LSBF_TRK_ACQ_RESET 32'h10C7_0432
+`define LSBF_TRK_GRID_W 18
+`define LSBF_TRK_OFFSET_MIN 256
+`define LSBF_TRK_DT_W 20
+`define LSBF_TRK_MODE_W 2
+`define LSBF_TRK_MODE_OFF 2'd0
+`define LSBF_TRK_MODE_ACQ 2'd1
+`define LSBF_TRK_MODE_TRACK 2'd2
+
+// Geometry predictor: internal widths, nav window registers and fields
+`define LSBF_GEO_OP_W 34
+`define LSBF_GEO_POS_W 48
+`define LSBF_GEO_INV_W 25
+`define LSBF_GEO_RECIP_W 24
+`define LSBF_GEO_MANT_W 29
+`define LSBF_GEO_XY_W 32
+`define LSBF_GEO_ITER 24
+`define LSBF_GEO_BEAM_W 2
+`define LSBF_REG_NAV_CTRL 8'hC0
+`define LSBF_REG_COAST_AGE 8'hC4
+`define LSBF_REG_MAX_AGE 8'hC8
+`define LSBF_REG_SAMPLE_RATE 8'hCC
+`define LSBF_REG_NAV_STATUS 8'hD0
+`define LSBF_REG_PRED_POS 8'hD4
+`define LSBF_REG_PRED_VEL 8'hD8
+`define LSBF_REG_PRED_TS 8'hDC
+`define LSBF_NAV_CTRL_START 7:0
+`define LSBF_NAV_CTRL_LOAD 8
+`define LSBF_NAV_STATUS_MAST 7:0
+`define LSBF_NAV_STATUS_STALE 8
+`define LSBF_NAV_STATUS_ALARM 9
+`define LSBF_NAV_STATUS_HELD 10
+`define LSBF_NAV_STATUS_REJECT 31:16
+`define LSBF_COAST_AGE_RESET 32'd4000000
+`define LSBF_MAX_AGE_RESET 32'd40000000
+`define LSBF_SAMPLE_RATE_RESET 32'd400000000
+`define LSBF_MAST_WORD_MASK 128'h8FF3_FFFF_00FF_FFFF_00FF_FFFF_FFFF_FFFF
+
+// Training correlator: window start lead, stage widths and snapshot groups
+`define LSBF_CORR_START_LEAD 10
+`define LSBF_CORR_ACC_W 41
+`define LSBF_CORR_SREG_LEN 35
+`define LSBF_CORR_BEAM_OFFSET 19
+`define LSBF_CORR_FEED_LEAD 4
+`define LSBF_SNAP_GROUPS 4
+`define LSBF_RECIP_W 24
+
+// Weight solver: CORDIC steps and guard bits, engines from the triangle size
+`define LSBF_SOLVER_ITER 24
+`define LSBF_SOLVER_GUARD 6
+`define LSBF_SOLVER_ENGINES(n) ((n) * ((n) + 1) <= 34 ? 1 : (n) * ((n) + 1) <= 68 ? 2 : \
+    (n) * ((n) + 1) <= 136 ? 4 : (n) * ((n) + 1) <= 272 ? 8 : (n) * ((n) + 1) <= 544 ? 16 : 32)
+
 `endif

@@ -11,8 +11,11 @@ module lsbf_regs_beam #(
     input  wire                                 wr_en,
     input  wire                                 we,
     input  wire [                          7:0] addr,
-    input  wire [         `LSBF_BEAM_CFG_W-1:0] wdata,
-    input  wire [         `LSBF_BEAM_CFG_W-1:0] wmask,
+    // No per-beam register uses the top byte
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [             `LSBF_DATA_W-1:0] wdata,
+    input  wire [             `LSBF_DATA_W-1:0] wmask,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire                                 err,
     output wire [             `LSBF_DATA_W-1:0] rd_word,
     output wire [  `LSBF_MAST_IDX_W*N_BEAM-1:0] mast_idx,
@@ -27,7 +30,11 @@ module lsbf_regs_beam #(
     output wire                                 shift_wr_bank,
     output wire [         `LSBF_BEAM_IDX_W-1:0] shift_wr_beam,
     output wire [            `LSBF_SHIFT_W-1:0] shift_wr_data,
+    output wire [                          1:0] shift_wr_tx_strb,
+    output wire [              `LSBF_TXG_W-1:0] shift_wr_txg_data,
     input  wire [   2*`LSBF_SHIFT_W*N_BEAM-1:0] shift_regs,
+    input  wire [     2*`LSBF_TXG_W*N_BEAM-1:0] txg_regs,
+    input  wire [                   N_BEAM-1:0] gen_busy,
     input  wire [                   N_BEAM-1:0] master_sel,
     input  wire [    `LSBF_SHADOW_W*N_BEAM-1:0] shadow_state
 );
@@ -35,6 +42,7 @@ module lsbf_regs_beam #(
   localparam DW = `LSBF_DATA_W;
   localparam CW = `LSBF_CNT_W;
   localparam HW = `LSBF_SHIFT_W;
+  localparam GW = `LSBF_TXG_W;
   localparam MW = `LSBF_MAST_IDX_W;
   localparam TW = `LSBF_TRAIN_SLOT_W;
   localparam [7:0] BEAM_WIDE = ~(8'hFF << N_BEAM);
@@ -55,6 +63,9 @@ module lsbf_regs_beam #(
   reg     [           CFG_W-1:0] sel_cfg;
   reg     [              HW-1:0] sel_shift0;
   reg     [              HW-1:0] sel_shift1;
+  reg     [              GW-1:0] sel_txg0;
+  reg     [              GW-1:0] sel_txg1;
+  reg                            sel_busy;
   reg     [              CW-1:0] sel_sat;
   reg                            sel_master;
   reg     [  `LSBF_SHADOW_W-1:0] sel_state;
@@ -67,6 +78,9 @@ module lsbf_regs_beam #(
     sel_cfg    = {CFG_W{1'b0}};
     sel_shift0 = {HW{1'b0}};
     sel_shift1 = {HW{1'b0}};
+    sel_txg0   = {GW{1'b0}};
+    sel_txg1   = {GW{1'b0}};
+    sel_busy   = 1'b0;
     sel_sat    = {CW{1'b0}};
     sel_master = 1'b0;
     sel_state  = `LSBF_SHADOW_FREE;
@@ -78,12 +92,27 @@ module lsbf_regs_beam #(
         sel_cfg = sel_cfg | cfg_reg[b*CFG_W+:CFG_W];
         sel_shift0 = sel_shift0 | shift_regs[2*b*HW+:HW];
         sel_shift1 = sel_shift1 | shift_regs[(2*b+1)*HW+:HW];
+        sel_txg0 = txg_regs[2*b*GW+:GW];
+        sel_txg1 = txg_regs[(2*b+1)*GW+:GW];
+        sel_busy = gen_busy[b];
         sel_sat = sel_sat | out_sat_cnt[b*CW+:CW];
         sel_master = master_sel[b];
         sel_state = shadow_state[b*`LSBF_SHADOW_W+:`LSBF_SHADOW_W];
       end
     end
   end
+
+  // Lay out a SHIFT word from the receive shift and the transmit gain
+  function [DW-1:0] shift_word;
+    input [HW-1:0] shift;
+    input [GW-1:0] gain;
+    begin
+      shift_word = {DW{1'b0}};
+      shift_word[`LSBF_SHIFT_FIELD] = shift;
+      shift_word[`LSBF_SHIFT_TX_SHIFT] = gain[`LSBF_TXG_SHIFT_W-1:0];
+      shift_word[`LSBF_SHIFT_TX_MANT] = gain[GW-1:`LSBF_TXG_SHIFT_W];
+    end
+  endfunction
 
   // Select the addressed register
   reg          mapped;
@@ -97,8 +126,8 @@ module lsbf_regs_beam #(
       `LSBF_BREG_NCO_RATE:    word = sel_rate;
       `LSBF_BREG_NCO_PHASE:   word = sel_phase;
       `LSBF_BREG_BEAM_CFG:    word[CFG_W-1:0] = sel_cfg;
-      `LSBF_BREG_SHIFT0:      word[HW-1:0] = sel_shift0;
-      `LSBF_BREG_SHIFT1:      word[HW-1:0] = sel_shift1;
+      `LSBF_BREG_SHIFT0:      word = shift_word(sel_shift0, sel_txg0);
+      `LSBF_BREG_SHIFT1:      word = shift_word(sel_shift1, sel_txg1);
       `LSBF_BREG_OUT_SAT_CNT: word[CW-1:0] = sel_sat;
       default:                mapped = 1'b0;
     endcase
@@ -107,7 +136,7 @@ module lsbf_regs_beam #(
   // Allow shift writes only to the inactive bank of a free shadow
   wire shift_write = we && (offset == `LSBF_BREG_SHIFT0 || offset == `LSBF_BREG_SHIFT1);
   wire shift_bank = offset == `LSBF_BREG_SHIFT1;
-  wire shadow_open = shift_bank != sel_master && sel_state == `LSBF_SHADOW_FREE;
+  wire shadow_open = shift_bank != sel_master && sel_state == `LSBF_SHADOW_FREE && !sel_busy;
   wire in_build = BEAM_ONES[index];
   wire ok = mapped && in_build && !(shift_write && !shadow_open);
 
@@ -121,7 +150,8 @@ module lsbf_regs_beam #(
     end else begin
       for (u = 0; u < N_BEAM; u = u + 1) begin
         if (wr_cfg && index == u[`LSBF_BEAM_IDX_W-1:0]) begin
-          cfg_reg[u*CFG_W+:CFG_W] <= `LSBF_MERGE(cfg_reg[u*CFG_W+:CFG_W], wdata, wmask & CFG_MASK);
+          cfg_reg[u*CFG_W+:CFG_W] <= `LSBF_MERGE(cfg_reg[u*CFG_W+:CFG_W], wdata[CFG_W-1:0],
+                                                 wmask[CFG_W-1:0] & CFG_MASK);
         end
       end
     end
@@ -143,16 +173,18 @@ module lsbf_regs_beam #(
     end
   end
 
-  assign err           = !ok;
-  assign rd_word       = word;
-  assign mast_idx      = mast_idx_bits;
-  assign tx_conj       = tx_conj_bits;
-  assign beam_auto     = auto_bits;
-  assign train_slot    = train_slot_bits;
+  assign err               = !ok;
+  assign rd_word           = word;
+  assign mast_idx          = mast_idx_bits;
+  assign tx_conj           = tx_conj_bits;
+  assign beam_auto         = auto_bits;
+  assign train_slot        = train_slot_bits;
 
-  assign shift_wr_en   = wr_en && ok && shift_write && wmask[0];
-  assign shift_wr_bank = shift_bank;
-  assign shift_wr_beam = index;
-  assign shift_wr_data = wdata[`LSBF_SHIFT_FIELD];
+  assign shift_wr_en       = wr_en && ok && shift_write && wmask[0];
+  assign shift_wr_bank     = shift_bank;
+  assign shift_wr_beam     = index;
+  assign shift_wr_data     = wdata[`LSBF_SHIFT_FIELD];
+  assign shift_wr_tx_strb  = {2{wr_en && ok && shift_write}} & {wmask[16], wmask[8]};
+  assign shift_wr_txg_data = {wdata[`LSBF_SHIFT_TX_MANT], wdata[`LSBF_SHIFT_TX_SHIFT]};
 
 endmodule

@@ -89,7 +89,7 @@ module lsbf_regs_glb #(
   localparam [8:0] CAP_N_MAST = N_MAST[8:0];
 
   localparam [7:0] CAP_L_RX = `LSBF_LAT_RX;
-  localparam [7:0] CAP_L_TX = 8'd0;
+  localparam [7:0] CAP_L_TX = `LSBF_LAT_TX;
   localparam [7:0] CAP_D_MIN = `LSBF_D_MIN;
   localparam [7:0] CAP_A = `LSBF_APPLY_LEAD;
   localparam [`LSBF_DATA_W-1:0] CAP0_VALUE = {

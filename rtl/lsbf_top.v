@@ -249,65 +249,110 @@ module lsbf_top #(
   wire [1:0] sol_beam;
   wire sol_fallback;
   wire sol_weak;
+  wire ev_weak;
+  wire ev_fallback;
+  wire [`LSBF_EREF_W*N_BEAM-1:0] e_ref;
+  wire [`LSBF_SNAPE_W*N_BEAM-1:0] snap_energy;
+  wire res_valid;
+  wire [1:0] res_beam;
+  wire meas_valid;
+  wire [1:0] meas_beam;
+  wire snap_rd_en;
+  wire [1:0] snap_rd_beam;
+  wire [`LSBF_SNAP_IDX_W-1:0] snap_rd_row;
+  wire [`LSBF_CPLX_W*N_ELEM-1:0] snap_rd_data;
+  wire ev_train_skip;
+  wire ev_slot_conflict;
+
+  // Training requests
+  wire treq_valid;
+  wire treq_ready;
+  wire [1:0] treq_beam;
+  wire [`LSBF_TS_W-1:0] treq_start;
+  wire [`LSBF_TRAIN_SLOT_W-1:0] treq_slot;
+  wire treq_lag_set;
+  wire [`LSBF_LAG_W-1:0] treq_lag;
+  wire man_treq_valid;
+  wire [1:0] man_treq_beam;
+  wire [`LSBF_TS_W-1:0] man_treq_start;
+  wire [`LSBF_TRAIN_SLOT_W-1:0] man_treq_slot;
+  wire man_treq_lag_set;
+  wire [`LSBF_LAG_W-1:0] man_treq_lag;
+
+  // Coefficient generator
+  wire gen_wr_en;
+  wire [1:0] gen_wr_beam;
+  wire [4:0] gen_wr_elem;
+  wire [2:0] gen_wr_tap;
+  wire [`LSBF_COEF_CPLX_W-1:0] gen_wr_data;
+  wire gen_shift_wr_en;
+  wire [`LSBF_SHIFT_W-1:0] gen_shift_data;
+  wire [`LSBF_TXG_W-1:0] gen_txg_data;
+  wire [N_BEAM-1:0] gen_ready;
+  wire [N_BEAM-1:0] gen_busy;
+  wire ev_weights_ready;
+  wire [`LSBF_LTAP_W*N_BEAM*N_ELEM*N_TAP-1:0] lag_taps;
+  wire [`LSBF_DIR_W*N_BEAM-1:0] gen_dir_u;
+  wire [`LSBF_DIR_W*N_BEAM-1:0] gen_dir_v;
+  wire [`LSBF_CARRIER_W*N_BEAM-1:0] gen_carrier;
+  wire [N_BEAM-1:0] resteer_req;
+
+  // Transmit path
+  wire [1:0] shift_wr_tx_strb;
+  wire [`LSBF_TXG_W-1:0] shift_wr_txg_data;
+  wire [2*`LSBF_TXG_W*N_BEAM-1:0] txg_regs;
+  wire [`LSBF_COEF_CPLX_W*N_BEAM*N_ELEM*N_TAP-1:0] tx_coef;
+  wire [`LSBF_TXG_W*N_BEAM-1:0] tx_gain;
+  wire ev_tx_underflow;
 
   // Collect what the transmit path and the adaptive loop will use
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_later = ^{
     load_delta,
-    frame_boundary,
-    frame_last,
-    tx_rst,
-    ctrl_tx_en,
     ctrl_auto,
-    cfg_txcal_i,
-    cfg_txcal_q,
-    x_valid,
-    tx_conj,
     beam_auto,
-    train_slot,
     req_ready[SRC_N-1:1],
-    cfg_train_spacing,
     cfg_load,
     cfg_q_thresh,
-    cfg_peak_thresh,
-    cfg_tx_level,
-    cfg_fs_ref,
-    cfg_train_offset,
-    cfg_train_len,
-    cfg_train_lag,
-    cfg_train_lag_set,
-    cfg_train_stride,
-    cfg_train_en,
-    cfg_steer_only,
-    cfg_dir_u,
-    cfg_dir_v,
-    cfg_carrier,
-    resteer_sw,
-    cfg_pos_x,
-    cfg_pos_y
+    e_ref,
+    snap_energy,
+    res_valid,
+    res_beam,
+    meas_valid,
+    meas_beam,
+    snap_rd_data
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Hold the results of units not yet built at rest
-  assign track_lag = {`LSBF_LAG_W * N_BEAM{1'b0}};
-  assign peak_lag = {`LSBF_LAG_W * N_BEAM{1'b0}};
-  assign peak_detect = {N_BEAM{1'b0}};
-  assign train_busy = {N_BEAM{1'b0}};
-  assign h_exp = {`LSBF_EXP_W * N_BEAM{1'b0}};
+  // Hold the solver's outputs at rest until it is connected
   assign w_exp = {`LSBF_EXP_W * N_BEAM{1'b0}};
-  assign resid_freq = {`LSBF_FREQ_W * N_BEAM{1'b0}};
-  assign phi_meas1 = {`LSBF_PHI_W * N_BEAM{1'b0}};
-  assign phi_meas2 = {`LSBF_PHI_W * N_BEAM{1'b0}};
-  assign theta_ref = {`LSBF_PHASE_W * N_BEAM{1'b0}};
-  assign h_flat = {`LSBF_MANT_CPLX_W * N_BEAM * N_ELEM{1'b0}};
   assign w_flat = {`LSBF_MANT_CPLX_W * N_BEAM * N_ELEM{1'b0}};
   assign sol_valid = 1'b0;
   assign sol_beam = 2'd0;
   assign sol_fallback = 1'b0;
   assign sol_weak = 1'b0;
+  assign ev_weak = 1'b0;
+  assign ev_fallback = 1'b0;
+  assign snap_rd_en = 1'b0;
+  assign snap_rd_beam = 2'd0;
+  assign snap_rd_row = {`LSBF_SNAP_IDX_W{1'b0}};
+
+  // Take training requests from the manual timer until the scheduler is connected
+  assign treq_valid = man_treq_valid;
+  assign treq_beam = man_treq_beam;
+  assign treq_start = man_treq_start;
+  assign treq_slot = man_treq_slot;
+  assign treq_lag_set = man_treq_lag_set;
+  assign treq_lag = man_treq_lag;
+
+  // Steer from the registers until the geometry predictor is connected
+  assign gen_dir_u = cfg_dir_u;
+  assign gen_dir_v = cfg_dir_v;
+  assign gen_carrier = cfg_carrier;
+  assign resteer_req = resteer_sw;
 
   // Refuse accesses to windows of units not yet built
-  localparam [NW-1:0] WIN_STUB = ~(1 << `LSBF_WIN_ADP);
+  localparam [NW-1:0] WIN_STUB = (1 << `LSBF_WIN_NAV) | (1 << `LSBF_WIN_HO) | (1 << `LSBF_WIN_MST);
   reg [NW-1:0] win_stub_ack_reg;
 
   always @(posedge clk) begin
@@ -327,27 +372,24 @@ module lsbf_top #(
   endgenerate
 
   // Hold the ports of units not yet built idle
-  assign s_tx_tready = {N_BEAM{1'b0}};
   assign s_nav_tready = 1'b0;
-  assign m_elem_tvalid = {N_ELEM{1'b0}};
-  assign m_elem_tdata = {`LSBF_CPLX_W * N_ELEM{1'b0}};
 
   // Gather interrupt events
   assign hw_events = {
     swap_done,  // SWAP_DONE
     1'b0,  // VEL_ALARM
     1'b0,  // DEFER_ALARM
-    1'b0,  // WEIGHTS_READY
+    ev_weights_ready,  // WEIGHTS_READY
     1'b0,  // HO_DONE
     1'b0,  // NAV_REJECT
     1'b0,  // HO_DEFER
     1'b0,  // NAV_ALARM
     1'b0,  // NAV_STALE
-    1'b0,  // FALLBACK
-    1'b0,  // WEAK_TRAIN
-    1'b0,  // SLOT_CONFLICT
-    1'b0,  // TRAIN_SKIP
-    1'b0,  // TX_UNDERFLOW
+    ev_fallback,  // FALLBACK
+    ev_weak,  // WEAK_TRAIN
+    ev_slot_conflict,  // SLOT_CONFLICT
+    ev_train_skip,  // TRAIN_SKIP
+    ev_tx_underflow,  // TX_UNDERFLOW
     ingest_sat_event | out_sat_event,  // RX_SAT
     load_done,  // TS_LOADED
     ev_invalid,  // CMD_INVALID
@@ -420,104 +462,108 @@ module lsbf_top #(
       .N_TAP (N_TAP),
       .N_MAST(N_MAST)
   ) u_regs (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .reg_req       (reg_req),
-      .reg_we        (reg_we),
-      .reg_addr      (reg_addr),
-      .reg_wdata     (reg_wdata),
-      .reg_wstrb     (reg_wstrb),
-      .reg_ack       (reg_ack),
-      .reg_rdata     (reg_rdata),
-      .reg_err       (reg_err),
-      .ts_now        (ts_now),
-      .frame_next    (frame_next),
-      .load_done     (load_done),
-      .cfg_frame_len (cfg_frame_len),
-      .cfg_load_value(cfg_load_value),
-      .load_arm      (load_arm),
-      .rx_rst        (rx_rst),
-      .tx_rst        (tx_rst),
-      .ctl_rst       (ctl_rst),
-      .ctl_rst_start (ctl_rst_start),
-      .ctrl_tx_en    (ctrl_tx_en),
-      .ctrl_auto     (ctrl_auto),
-      .elem_en       (elem_en),
-      .cfg_dc        (cfg_dc),
-      .cfg_gain_i    (cfg_gain_i),
-      .cfg_gain_q    (cfg_gain_q),
-      .cfg_skew      (cfg_skew),
-      .cfg_txcal_i   (cfg_txcal_i),
-      .cfg_txcal_q   (cfg_txcal_q),
-      .cnt_clr       (cnt_clr),
-      .fs_cnt        (fs_cnt),
-      .sat_cnt       (sat_cnt),
-      .miss_cnt      (miss_cnt),
-      .mast_idx      (mast_idx),
-      .tx_conj       (tx_conj),
-      .beam_auto     (beam_auto),
-      .train_slot    (train_slot),
-      .out_sat_cnt   (out_sat_cnt),
-      .nco_freq      (nco_freq),
-      .nco_rate      (nco_rate),
-      .nco_phase     (nco_phase),
-      .coef_wr_en    (coef_wr_en),
-      .coef_wr_bank  (coef_wr_bank),
-      .coef_wr_beam  (coef_wr_beam),
-      .coef_wr_elem  (coef_wr_elem),
-      .coef_wr_tap   (coef_wr_tap),
-      .coef_wr_q     (coef_wr_q),
-      .coef_wr_data  (coef_wr_data),
-      .coef_wr_strb  (coef_wr_strb),
-      .shift_wr_en   (shift_wr_en),
-      .shift_wr_bank (shift_wr_bank),
-      .shift_wr_beam (shift_wr_beam),
-      .shift_wr_data (shift_wr_data),
-      .coef_rd_en    (coef_rd_en),
-      .coef_rd_bank  (coef_rd_bank),
-      .coef_rd_beam  (coef_rd_beam),
-      .coef_rd_elem  (coef_rd_elem),
-      .coef_rd_tap   (coef_rd_tap),
-      .coef_rd_q     (coef_rd_q),
-      .coef_rd_valid (coef_rd_valid),
-      .coef_rd_data  (coef_rd_data),
-      .shift_regs    (shift_regs),
-      .master_sel    (master_sel),
-      .shadow_state  (shadow_state),
-      .beam_map      (beam_map),
-      .sw_ctrl_we    (sw_ctrl_we),
-      .sw_ready      (sw_ready),
-      .sw_discard    (sw_discard),
-      .sw_ctrl_err   (sw_ctrl_err),
-      .sw_req_valid  (sw_req_valid),
-      .sw_req_ready  (req_ready[`LSBF_SRC_SW]),
-      .sw_req_kind   (sw_req_kind),
-      .sw_req_beam   (sw_req_beam),
-      .sw_req_imm    (sw_req_imm),
-      .sw_req_ts     (sw_req_ts),
-      .sw_req_arg0   (sw_req_arg0),
-      .sw_req_arg1   (sw_req_arg1),
-      .rsp_valid     (rsp_valid),
-      .rsp_src       (rsp_src),
-      .rsp_refused   (rsp_refused),
-      .rsp_reason    (rsp_reason),
-      .rsp_now       (rsp_now),
-      .rsp_ts        (rsp_ts),
-      .queue_count   (queue_count),
-      .late_ts       (late_ts),
-      .late_info     (late_info),
-      .ev_cancel     (ev_cancel),
-      .cancel_num    (cancel_num),
-      .hw_events     (hw_events),
-      .irq           (irq),
-      .win_req       (win_req),
-      .win_we        (win_we),
-      .win_addr      (win_addr),
-      .win_wdata     (win_wdata),
-      .win_wmask     (win_wmask),
-      .win_ack       (win_ack),
-      .win_rdata     (win_rdata),
-      .win_err       (win_err)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .reg_req          (reg_req),
+      .reg_we           (reg_we),
+      .reg_addr         (reg_addr),
+      .reg_wdata        (reg_wdata),
+      .reg_wstrb        (reg_wstrb),
+      .reg_ack          (reg_ack),
+      .reg_rdata        (reg_rdata),
+      .reg_err          (reg_err),
+      .ts_now           (ts_now),
+      .frame_next       (frame_next),
+      .load_done        (load_done),
+      .cfg_frame_len    (cfg_frame_len),
+      .cfg_load_value   (cfg_load_value),
+      .load_arm         (load_arm),
+      .rx_rst           (rx_rst),
+      .tx_rst           (tx_rst),
+      .ctl_rst          (ctl_rst),
+      .ctl_rst_start    (ctl_rst_start),
+      .ctrl_tx_en       (ctrl_tx_en),
+      .ctrl_auto        (ctrl_auto),
+      .elem_en          (elem_en),
+      .cfg_dc           (cfg_dc),
+      .cfg_gain_i       (cfg_gain_i),
+      .cfg_gain_q       (cfg_gain_q),
+      .cfg_skew         (cfg_skew),
+      .cfg_txcal_i      (cfg_txcal_i),
+      .cfg_txcal_q      (cfg_txcal_q),
+      .cnt_clr          (cnt_clr),
+      .fs_cnt           (fs_cnt),
+      .sat_cnt          (sat_cnt),
+      .miss_cnt         (miss_cnt),
+      .mast_idx         (mast_idx),
+      .tx_conj          (tx_conj),
+      .beam_auto        (beam_auto),
+      .train_slot       (train_slot),
+      .out_sat_cnt      (out_sat_cnt),
+      .nco_freq         (nco_freq),
+      .nco_rate         (nco_rate),
+      .nco_phase        (nco_phase),
+      .coef_wr_en       (coef_wr_en),
+      .coef_wr_bank     (coef_wr_bank),
+      .coef_wr_beam     (coef_wr_beam),
+      .coef_wr_elem     (coef_wr_elem),
+      .coef_wr_tap      (coef_wr_tap),
+      .coef_wr_q        (coef_wr_q),
+      .coef_wr_data     (coef_wr_data),
+      .coef_wr_strb     (coef_wr_strb),
+      .shift_wr_en      (shift_wr_en),
+      .shift_wr_bank    (shift_wr_bank),
+      .shift_wr_beam    (shift_wr_beam),
+      .shift_wr_data    (shift_wr_data),
+      .shift_wr_tx_strb (shift_wr_tx_strb),
+      .shift_wr_txg_data(shift_wr_txg_data),
+      .txg_regs         (txg_regs),
+      .gen_busy         (gen_busy),
+      .coef_rd_en       (coef_rd_en),
+      .coef_rd_bank     (coef_rd_bank),
+      .coef_rd_beam     (coef_rd_beam),
+      .coef_rd_elem     (coef_rd_elem),
+      .coef_rd_tap      (coef_rd_tap),
+      .coef_rd_q        (coef_rd_q),
+      .coef_rd_valid    (coef_rd_valid),
+      .coef_rd_data     (coef_rd_data),
+      .shift_regs       (shift_regs),
+      .master_sel       (master_sel),
+      .shadow_state     (shadow_state),
+      .beam_map         (beam_map),
+      .sw_ctrl_we       (sw_ctrl_we),
+      .sw_ready         (sw_ready),
+      .sw_discard       (sw_discard),
+      .sw_ctrl_err      (sw_ctrl_err),
+      .sw_req_valid     (sw_req_valid),
+      .sw_req_ready     (req_ready[`LSBF_SRC_SW]),
+      .sw_req_kind      (sw_req_kind),
+      .sw_req_beam      (sw_req_beam),
+      .sw_req_imm       (sw_req_imm),
+      .sw_req_ts        (sw_req_ts),
+      .sw_req_arg0      (sw_req_arg0),
+      .sw_req_arg1      (sw_req_arg1),
+      .rsp_valid        (rsp_valid),
+      .rsp_src          (rsp_src),
+      .rsp_refused      (rsp_refused),
+      .rsp_reason       (rsp_reason),
+      .rsp_now          (rsp_now),
+      .rsp_ts           (rsp_ts),
+      .queue_count      (queue_count),
+      .late_ts          (late_ts),
+      .late_info        (late_info),
+      .ev_cancel        (ev_cancel),
+      .cancel_num       (cancel_num),
+      .hw_events        (hw_events),
+      .irq              (irq),
+      .win_req          (win_req),
+      .win_we           (win_we),
+      .win_addr         (win_addr),
+      .win_wdata        (win_wdata),
+      .win_wmask        (win_wmask),
+      .win_ack          (win_ack),
+      .win_rdata        (win_rdata),
+      .win_err          (win_err)
   );
 
   lsbf_regs_adapt #(
@@ -625,7 +671,7 @@ module lsbf_top #(
       .sw_ready      (sw_ready),
       .sw_discard    (sw_discard),
       .sw_ctrl_err   (sw_ctrl_err),
-      .gen_ready     ({N_BEAM{1'b0}}),
+      .gen_ready     (gen_ready),
       .ho_discard    ({N_BEAM{1'b0}}),
       .swap_queued   (swap_queued),
       .swap_cancel   (swap_cancel),
@@ -668,32 +714,45 @@ module lsbf_top #(
       .N_BEAM(N_BEAM),
       .N_TAP (N_TAP)
   ) u_coef_bank (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .wr_en        (coef_wr_en),
-      .wr_bank      (coef_wr_bank),
-      .wr_beam      (coef_wr_beam),
-      .wr_elem      (coef_wr_elem),
-      .wr_tap       (coef_wr_tap),
-      .wr_q         (coef_wr_q),
-      .wr_data      (coef_wr_data),
-      .wr_strb      (coef_wr_strb),
-      .shift_wr_en  (shift_wr_en),
-      .shift_wr_bank(shift_wr_bank),
-      .shift_wr_beam(shift_wr_beam),
-      .shift_wr_data(shift_wr_data),
-      .rd_en        (coef_rd_en),
-      .rd_bank      (coef_rd_bank),
-      .rd_beam      (coef_rd_beam),
-      .rd_elem      (coef_rd_elem),
-      .rd_tap       (coef_rd_tap),
-      .rd_q         (coef_rd_q),
-      .rd_valid     (coef_rd_valid),
-      .rd_data      (coef_rd_data),
-      .shift_regs   (shift_regs),
-      .master_sel   (master_sel),
-      .comb_coef    (comb_coef),
-      .comb_shift   (comb_shift)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wr_en            (coef_wr_en),
+      .wr_bank          (coef_wr_bank),
+      .wr_beam          (coef_wr_beam),
+      .wr_elem          (coef_wr_elem),
+      .wr_tap           (coef_wr_tap),
+      .wr_q             (coef_wr_q),
+      .wr_data          (coef_wr_data),
+      .wr_strb          (coef_wr_strb),
+      .shift_wr_en      (shift_wr_en),
+      .shift_wr_bank    (shift_wr_bank),
+      .shift_wr_beam    (shift_wr_beam),
+      .shift_wr_data    (shift_wr_data),
+      .shift_wr_tx_strb (shift_wr_tx_strb),
+      .shift_wr_txg_data(shift_wr_txg_data),
+      .gen_wr_en        (gen_wr_en),
+      .gen_wr_beam      (gen_wr_beam),
+      .gen_wr_elem      (gen_wr_elem),
+      .gen_wr_tap       (gen_wr_tap),
+      .gen_wr_data      (gen_wr_data),
+      .gen_shift_wr_en  (gen_shift_wr_en),
+      .gen_shift_data   (gen_shift_data),
+      .gen_txg_data     (gen_txg_data),
+      .rd_en            (coef_rd_en),
+      .rd_bank          (coef_rd_bank),
+      .rd_beam          (coef_rd_beam),
+      .rd_elem          (coef_rd_elem),
+      .rd_tap           (coef_rd_tap),
+      .rd_q             (coef_rd_q),
+      .rd_valid         (coef_rd_valid),
+      .rd_data          (coef_rd_data),
+      .shift_regs       (shift_regs),
+      .txg_regs         (txg_regs),
+      .master_sel       (master_sel),
+      .comb_coef        (comb_coef),
+      .comb_shift       (comb_shift),
+      .tx_coef          (tx_coef),
+      .tx_gain          (tx_gain)
   );
 
   lsbf_combiner #(
@@ -770,6 +829,162 @@ module lsbf_top #(
       .m_beam_tid   (m_beam_tid),
       .sat_cnt      (out_sat_cnt),
       .sat_event    (out_sat_event)
+  );
+
+  lsbf_spreader #(
+      .N_ELEM(N_ELEM),
+      .N_BEAM(N_BEAM),
+      .N_TAP (N_TAP)
+  ) u_spreader (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tx_rst         (tx_rst),
+      .tx_en          (ctrl_tx_en),
+      .s_tx_tvalid    (s_tx_tvalid),
+      .s_tx_tready    (s_tx_tready),
+      .s_tx_tdata     (s_tx_tdata),
+      .beam_map       (beam_map),
+      .tx_conj        (tx_conj),
+      .nco_cos        (rx_cos),
+      .nco_sin        (rx_sin),
+      .tx_coef        (tx_coef),
+      .tx_gain        (tx_gain),
+      .cfg_txcal_i    (cfg_txcal_i),
+      .cfg_txcal_q    (cfg_txcal_q),
+      .m_elem_tvalid  (m_elem_tvalid),
+      .m_elem_tdata   (m_elem_tdata),
+      .ev_tx_underflow(ev_tx_underflow)
+  );
+
+  lsbf_train_manual #(
+      .N_BEAM(N_BEAM)
+  ) u_train_manual (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctl_rst         (ctl_rst),
+      .ctrl_auto       (ctrl_auto),
+      .cfg_train_en    (cfg_train_en),
+      .cfg_train_offset(cfg_train_offset),
+      .train_slot      (train_slot),
+      .frame_boundary  (frame_boundary),
+      .frame_last      (frame_last),
+      .treq_valid      (man_treq_valid),
+      .treq_ready      (treq_ready),
+      .treq_beam       (man_treq_beam),
+      .treq_start      (man_treq_start),
+      .treq_slot       (man_treq_slot),
+      .treq_lag_set    (man_treq_lag_set),
+      .treq_lag        (man_treq_lag)
+  );
+
+  lsbf_correlator #(
+      .N_ELEM(N_ELEM),
+      .N_BEAM(N_BEAM),
+      .N_TAP (N_TAP)
+  ) u_correlator (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctl_rst          (ctl_rst),
+      .treq_valid       (treq_valid),
+      .treq_ready       (treq_ready),
+      .treq_beam        (treq_beam),
+      .treq_start       (treq_start),
+      .treq_slot        (treq_slot),
+      .treq_lag_set     (treq_lag_set),
+      .treq_lag         (treq_lag),
+      .lag_taps         (lag_taps),
+      .cfg_train_len    (cfg_train_len),
+      .cfg_train_stride (cfg_train_stride),
+      .cfg_train_lag    (cfg_train_lag),
+      .cfg_train_lag_set(cfg_train_lag_set),
+      .cfg_train_spacing(cfg_train_spacing),
+      .cfg_peak_thresh  (cfg_peak_thresh),
+      .apply_swap       (apply_swap),
+      .shadow_state     (shadow_state),
+      .x_valid          (x_valid),
+      .x_data           (x_data),
+      .x_ts             (x_ts),
+      .r_ts             (r_ts),
+      .r_valid          (r_valid),
+      .r_data           (r_data),
+      .nco_phase        (nco_phase),
+      .trn_win_req      (win_req[`LSBF_WIN_TRN]),
+      .trn_win_we       (win_we),
+      .trn_win_addr     (win_addr),
+      .trn_win_wdata    (win_wdata),
+      .trn_win_wmask    (win_wmask),
+      .trn_win_ack      (win_ack[`LSBF_WIN_TRN]),
+      .trn_win_rdata    (win_rdata[`LSBF_WIN_TRN*`LSBF_DATA_W+:`LSBF_DATA_W]),
+      .trn_win_err      (win_err[`LSBF_WIN_TRN]),
+      .snp_win_req      (win_req[`LSBF_WIN_SNP]),
+      .snp_win_we       (win_we),
+      .snp_win_addr     (win_addr),
+      .snp_win_wdata    (win_wdata),
+      .snp_win_wmask    (win_wmask),
+      .snp_win_ack      (win_ack[`LSBF_WIN_SNP]),
+      .snp_win_rdata    (win_rdata[`LSBF_WIN_SNP*`LSBF_DATA_W+:`LSBF_DATA_W]),
+      .snp_win_err      (win_err[`LSBF_WIN_SNP]),
+      .snap_rd_en       (snap_rd_en),
+      .snap_rd_beam     (snap_rd_beam),
+      .snap_rd_row      (snap_rd_row),
+      .snap_rd_data     (snap_rd_data),
+      .res_valid        (res_valid),
+      .res_beam         (res_beam),
+      .meas_valid       (meas_valid),
+      .meas_beam        (meas_beam),
+      .h_flat           (h_flat),
+      .h_exp            (h_exp),
+      .e_ref            (e_ref),
+      .snap_energy      (snap_energy),
+      .theta_ref        (theta_ref),
+      .phi_meas1        (phi_meas1),
+      .phi_meas2        (phi_meas2),
+      .resid_freq       (resid_freq),
+      .peak_lag         (peak_lag),
+      .track_lag        (track_lag),
+      .peak_detect      (peak_detect),
+      .train_busy       (train_busy),
+      .ev_train_skip    (ev_train_skip),
+      .ev_slot_conflict (ev_slot_conflict)
+  );
+
+  lsbf_coef_gen #(
+      .N_ELEM(N_ELEM),
+      .N_BEAM(N_BEAM),
+      .N_TAP (N_TAP)
+  ) u_coef_gen (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctl_rst         (ctl_rst),
+      .sol_valid       (sol_valid),
+      .sol_beam        (sol_beam),
+      .sol_fallback    (sol_fallback),
+      .w_flat          (w_flat),
+      .h_flat          (h_flat),
+      .theta_ref       (theta_ref),
+      .phi_meas1       (phi_meas1),
+      .dir_u           (gen_dir_u),
+      .dir_v           (gen_dir_v),
+      .carrier         (gen_carrier),
+      .steer           (cfg_steer_only),
+      .pos_x           (cfg_pos_x),
+      .pos_y           (cfg_pos_y),
+      .fs_ref          (cfg_fs_ref),
+      .tx_level        (cfg_tx_level),
+      .resteer_req     (resteer_req),
+      .shadow_state    (shadow_state),
+      .gen_wr_en       (gen_wr_en),
+      .gen_wr_beam     (gen_wr_beam),
+      .gen_wr_elem     (gen_wr_elem),
+      .gen_wr_tap      (gen_wr_tap),
+      .gen_wr_data     (gen_wr_data),
+      .gen_shift_wr_en (gen_shift_wr_en),
+      .gen_shift_data  (gen_shift_data),
+      .gen_txg_data    (gen_txg_data),
+      .gen_ready       (gen_ready),
+      .gen_busy        (gen_busy),
+      .ev_weights_ready(ev_weights_ready),
+      .lag_taps        (lag_taps)
   );
 
 endmodule

@@ -1,0 +1,2 @@
+-f rtl/lsbf.f
+-f dv/macros/macros.f
