@@ -1,0 +1,1037 @@
+// Handover scheduler testbench
+
+module tb_ho #(
+    parameter int N_BEAM = 4,
+    parameter int N_MAST = 16
+);
+
+  // Constants of the interface specification
+  localparam int D_MIN = 20;
+  localparam int GUARD_LEN = 64;
+  localparam int RST_LEN = 16;
+  localparam int FRAME_LEN = 8192;
+  localparam int TRAIN_OFFSET = 1000;
+  localparam int TRAIN_LAT = 3000;
+  localparam int RESTEER_LAT = 300;
+  localparam int GEO_PERIOD = 400;
+  localparam int GEO_LAT = 12;
+  localparam real FS = 400.0e6;
+  localparam real C_LIGHT = 299792458.0;
+
+  // Bench geometry: masts every 2 m, 0.5 m off the track, passed fast
+  localparam real MAST_X0 = 1.0;
+  localparam real MAST_SPACING = 2.0;
+  localparam real MAST_Y = 0.5;
+  localparam real SPEED = 2000.0;
+  localparam real MARGIN_M = 0.25;
+
+  // Register offsets of the ho window
+  localparam logic [15:0] ADDR_HO_CTRL = 16'h00E0;
+  localparam logic [15:0] ADDR_HO_CFG = 16'h00E4;
+  localparam logic [15:0] ADDR_HO_MARGIN = 16'h00E8;
+  localparam logic [15:0] ADDR_HO_STATUS = 16'h00F8;
+  localparam logic [15:0] ADDR_TRK_STATUS = 16'h00FC;
+
+  localparam logic [1:0] SH_FREE = 2'd0;
+  localparam logic [1:0] SH_READY = 2'd1;
+  localparam logic [1:0] SH_QUEUED = 2'd2;
+  localparam logic [1:0] SH_GUARD = 2'd3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic ctl_rst = 1'b0;
+  logic ctrl_auto = 1'b0;
+  string test_name;
+  int errors = 0;
+
+  always #5 clk = !clk;
+
+  // Report a failed check
+  task automatic fail(input string what);
+    errors++;
+    $error("[%0t] %s", $time, what);
+  endtask
+
+  // Time base
+  logic frame_sync = 1'b0;
+  logic load_arm = 1'b0;
+  logic [63:0] load_value = '0;
+  logic [63:0] ts_now;
+  logic load_pending;
+  logic load_done;
+  logic [63:0] load_delta;
+  logic frame_boundary;
+  logic [63:0] frame_last;
+  logic [63:0] frame_next;
+
+  lsbf_timebase u_timebase (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .frame_sync    (frame_sync),
+      .cfg_frame_len (FRAME_LEN),
+      .cfg_load_value(load_value),
+      .load_arm      (load_arm),
+      .ts_now        (ts_now),
+      .load_pending  (load_pending),
+      .load_done     (load_done),
+      .load_delta    (load_delta),
+      .frame_boundary(frame_boundary),
+      .frame_last    (frame_last),
+      .frame_next    (frame_next)
+  );
+
+  // Register window
+  logic win_req = 1'b0;
+  logic win_we = 1'b0;
+  logic [15:0] win_addr = '0;
+  logic [31:0] win_wdata = '0;
+  logic [31:0] win_wmask = '0;
+  logic win_ack;
+  logic [31:0] win_rdata;
+  logic win_err;
+
+  logic [7:0] cfg_train_interval;
+  logic [7:0] cfg_defer_limit;
+  logic [7:0] cfg_resteer_step;
+  logic [N_BEAM-1:0] cfg_trk_en;
+  logic [2:0] cfg_acq_shift;
+  logic [19:0] cfg_margin;
+  logic [15:0] cfg_kp, cfg_ki, cfg_kr, cfg_load_offset, cfg_acq_thresh, cfg_exit_thresh;
+  logic ho_init;
+  logic trk_restart;
+  logic init_allowed;
+  logic init_busy;
+  logic [31:0] ho_status;
+  logic [15:0] ho_beam_status;
+
+  lsbf_regs_ho #(
+      .N_BEAM(N_BEAM)
+  ) u_regs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .win_req           (win_req),
+      .win_we            (win_we),
+      .win_addr          (win_addr),
+      .win_wdata         (win_wdata),
+      .win_wmask         (win_wmask),
+      .win_ack           (win_ack),
+      .win_rdata         (win_rdata),
+      .win_err           (win_err),
+      .cfg_train_interval(cfg_train_interval),
+      .cfg_defer_limit   (cfg_defer_limit),
+      .cfg_resteer_step  (cfg_resteer_step),
+      .cfg_trk_en        (cfg_trk_en),
+      .cfg_acq_shift     (cfg_acq_shift),
+      .cfg_margin        (cfg_margin),
+      .cfg_kp            (cfg_kp),
+      .cfg_ki            (cfg_ki),
+      .cfg_kr            (cfg_kr),
+      .cfg_load_offset   (cfg_load_offset),
+      .cfg_acq_thresh    (cfg_acq_thresh),
+      .cfg_exit_thresh   (cfg_exit_thresh),
+      .ho_init           (ho_init),
+      .trk_restart       (trk_restart),
+      .init_allowed      (init_allowed),
+      .init_busy         (init_busy),
+      .ho_status         (ho_status),
+      .ho_beam_status    (ho_beam_status),
+      .trk_mode          ('0)
+  );
+
+  // Scheduler
+  logic geo_valid = 1'b0;
+  logic [16*N_BEAM-1:0] geo_u = '0;
+  logic [16*N_BEAM-1:0] geo_v = '0;
+  logic [32*N_BEAM-1:0] geo_range = '0;
+  logic [32*N_BEAM-1:0] geo_delay = '0;
+  logic [2*N_BEAM-1:0] geo_slot = '0;
+  logic [31:0] geo_vel = '0;
+  logic [7:0] geo_mast_cur = '0;
+  logic geo_alarm = 1'b0;
+  logic [2*N_BEAM-1:0] shadow_state;
+  logic [N_BEAM-1:0] train_busy;
+  logic req_valid;
+  logic req_ready;
+  logic [1:0] req_kind;
+  logic [1:0] req_beam;
+  logic req_imm;
+  logic [63:0] req_ts;
+  logic [31:0] req_arg0;
+  logic [31:0] req_arg1;
+  logic rsp_valid = 1'b0;
+  logic [1:0] rsp_src = '0;
+  logic rsp_refused = 1'b0;
+  logic treq_valid;
+  logic treq_ready = 1'b1;
+  logic [1:0] treq_beam;
+  logic [63:0] treq_start;
+  logic [1:0] treq_slot;
+  logic treq_lag_set;
+  logic [3:0] treq_lag;
+  logic [N_BEAM-1:0] resteer_req;
+  logic [N_BEAM-1:0] ho_discard;
+  logic [8*N_BEAM-1:0] beam_mast;
+  logic [N_BEAM-1:0] beam_mast_valid;
+  logic ev_ho_defer, ev_ho_done, ev_defer_alarm, ev_vel_alarm, ev_ho_train_skip;
+  logic ev_ho_slot_conflict;
+
+  lsbf_handover #(
+      .N_BEAM(N_BEAM),
+      .N_MAST(N_MAST)
+  ) u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctl_rst            (ctl_rst),
+      .ctrl_auto          (ctrl_auto),
+      .ho_init            (ho_init),
+      .init_allowed       (init_allowed),
+      .init_busy          (init_busy),
+      .cfg_train_interval (cfg_train_interval),
+      .cfg_defer_limit    (cfg_defer_limit),
+      .cfg_resteer_step   (cfg_resteer_step),
+      .cfg_margin         (cfg_margin),
+      .cfg_frame_len      (FRAME_LEN),
+      .cfg_train_offset   ({N_BEAM{train_offset}}),
+      .ts_now             (ts_now),
+      .load_pending       (load_pending),
+      .load_done          (load_done),
+      .frame_boundary     (frame_boundary),
+      .frame_last         (frame_last),
+      .frame_next         (frame_next),
+      .geo_valid          (geo_valid),
+      .geo_u              (geo_u),
+      .geo_v              (geo_v),
+      .geo_range          (geo_range),
+      .geo_delay          (geo_delay),
+      .geo_slot           (geo_slot),
+      .geo_vel            (geo_vel),
+      .geo_mast_cur       (geo_mast_cur),
+      .geo_alarm          (geo_alarm),
+      .shadow_state       (shadow_state),
+      .train_busy         (train_busy),
+      .req_valid          (req_valid),
+      .req_ready          (req_ready),
+      .req_kind           (req_kind),
+      .req_beam           (req_beam),
+      .req_imm            (req_imm),
+      .req_ts             (req_ts),
+      .req_arg0           (req_arg0),
+      .req_arg1           (req_arg1),
+      .rsp_valid          (rsp_valid),
+      .rsp_src            (rsp_src),
+      .rsp_refused        (rsp_refused),
+      .treq_valid         (treq_valid),
+      .treq_ready         (treq_ready),
+      .treq_beam          (treq_beam),
+      .treq_start         (treq_start),
+      .treq_slot          (treq_slot),
+      .treq_lag_set       (treq_lag_set),
+      .treq_lag           (treq_lag),
+      .resteer_req        (resteer_req),
+      .ho_discard         (ho_discard),
+      .beam_mast          (beam_mast),
+      .beam_mast_valid    (beam_mast_valid),
+      .ho_status          (ho_status),
+      .ho_beam_status     (ho_beam_status),
+      .ev_ho_defer        (ev_ho_defer),
+      .ev_ho_done         (ev_ho_done),
+      .ev_defer_alarm     (ev_defer_alarm),
+      .ev_vel_alarm       (ev_vel_alarm),
+      .ev_ho_train_skip   (ev_ho_train_skip),
+      .ev_ho_slot_conflict(ev_ho_slot_conflict)
+  );
+
+  // ------------------------------------------------------------------
+  // Register window tasks
+
+  task automatic win_access(input logic we, input logic [15:0] addr, input logic [31:0] data,
+                            output logic [31:0] rdata, output logic err);
+    @(negedge clk);
+    win_req   = 1'b1;
+    win_we    = we;
+    win_addr  = addr;
+    win_wdata = data;
+    win_wmask = 32'hFFFF_FFFF;
+    do @(posedge clk); while (!win_ack);
+    rdata = win_rdata;
+    err   = win_err;
+    @(negedge clk);
+    win_req = 1'b0;
+    win_we  = 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data,
+                           input logic expect_err = 1'b0);
+    logic [31:0] unused;
+    logic err;
+    win_access(1'b1, addr, data, unused, err);
+    if (err !== expect_err) fail($sformatf("write %h: err %b, expected %b", addr, err, expect_err));
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+    logic err;
+    win_access(1'b0, addr, '0, data, err);
+    if (err) fail($sformatf("read %h: SLVERR", addr));
+  endtask
+
+  // ------------------------------------------------------------------
+  // Bench geometry: position, masts, predictions
+
+  real pos0_m = 0.0;
+  longint cycle = 0;
+  real speed = SPEED;
+  logic [1:0] mast_slot[N_MAST];
+  logic geo_run = 1'b0;
+  logic vel_glitch = 1'b0;
+
+  function automatic real mast_x(input int m);
+    return MAST_X0 + MAST_SPACING * m;
+  endfunction
+
+  // Place the train by bench cycle, which a timestamp load does not move
+  function automatic real pos_at(input longint at_cycle);
+    return pos0_m + speed * real'(at_cycle) / FS;
+  endfunction
+
+  function automatic int next_mast(input real pos);
+    for (int m = 0; m < N_MAST; m++) begin
+      if (mast_x(m) > pos) return m;
+    end
+    return N_MAST - 1;
+  endfunction
+
+  // Tick every GEO_PERIOD cycles and publish GEO_LAT later
+  int geo_count = 0;
+  longint tick_cycle;
+
+  always @(posedge clk) begin
+    geo_valid <= 1'b0;
+    if (!rst_n || !geo_run) begin
+      geo_count <= 0;
+    end else begin
+      geo_count <= (geo_count == GEO_PERIOD - 1) ? 0 : geo_count + 1;
+      if (geo_count == 0) tick_cycle = cycle;
+      if (geo_count == GEO_LAT && !geo_alarm) begin
+        real pos;
+        pos = pos_at(tick_cycle);
+        for (int b = 0; b < N_BEAM; b++) begin
+          int m;
+          m = beam_mast[8*b+:8];
+          if (beam_mast_valid[b] && m < N_MAST) begin
+            real dx, r;
+            dx = mast_x(m) - pos;
+            r  = $sqrt(dx * dx + MAST_Y * MAST_Y);
+            geo_u[16*b+:16] <= 16'($rtoi(dx / r * 16384.0));
+            geo_v[16*b+:16] <= 16'($rtoi(MAST_Y / r * 16384.0));
+            geo_range[32*b+:32] <= 32'($rtoi(r * 1024.0));
+            geo_delay[32*b+:32] <= 32'($rtoi(r / C_LIGHT * FS * 256.0));
+            geo_slot[2*b+:2] <= mast_slot[m];
+          end
+        end
+        geo_vel <= vel_glitch ? -32'sd65536 : 32'($rtoi(speed * 65536.0));
+        geo_mast_cur <= 8'(next_mast(pos));
+        geo_valid <= 1'b1;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Bench sequencer, shadows, correlator and generator
+
+  typedef struct {
+    logic [1:0] kind;
+    logic [1:0] beam;
+    longint ts;
+    logic [31:0] arg0;
+  } cmd_t;
+
+  cmd_t queue[$];
+  logic [1:0] shadow[N_BEAM];
+  int guard_left[N_BEAM];
+  logic [N_BEAM-1:0] busy;
+  int result_at[N_BEAM];
+  int resteer_at[N_BEAM];
+  logic [N_BEAM-1:0] block_train = '0;
+  logic [31:0] train_offset = 32'(TRAIN_OFFSET);
+  int refuse_swaps = 0;
+  int refuse_maps = 0;
+  logic [31:0] map_applied = 32'h0;
+  int map_count = 0;
+  int same_sample = 0;
+  int swaps_applied[N_BEAM];
+  int windows[N_BEAM];
+  int discards[N_BEAM];
+  int resteers[N_BEAM];
+  logic pend_rsp = 1'b0;
+  logic pend_refused = 1'b0;
+
+  assign req_ready = rst_n && !ctl_rst;
+
+  logic [N_BEAM-1:0] busy_q = '0;
+
+  always @(posedge clk) busy_q <= busy;
+
+  always_comb begin
+    for (int b = 0; b < N_BEAM; b++) begin
+      shadow_state[2*b+:2] = shadow[b];
+      train_busy[b] = busy[b];
+    end
+  end
+
+  // Judge a request as the sequencer does
+  function automatic logic judge_refused(input logic [1:0] kind, input logic [1:0] beam,
+                                         input logic imm, input longint ts,
+                                         input logic [31:0] arg0);
+    if (!imm && ts < longint'(ts_now) + D_MIN) return 1'b1;
+    if (queue.size() >= 16) return 1'b1;
+    if (kind == 2'd0) begin
+      for (int b = 0; b < N_BEAM; b++) begin
+        if (arg0[b] && shadow[b] != SH_READY) return 1'b1;
+      end
+      if (refuse_swaps > 0) return 1'b1;
+    end
+    if (kind == 2'd2 && refuse_maps > 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    rsp_valid <= 1'b0;
+    if (!rst_n) begin
+      queue.delete();
+      for (int b = 0; b < N_BEAM; b++) begin
+        shadow[b] <= SH_FREE;
+        guard_left[b] <= 0;
+        result_at[b] <= -1;
+        resteer_at[b] <= -1;
+        swaps_applied[b] <= 0;
+        windows[b] <= 0;
+        discards[b] <= 0;
+        resteers[b] <= 0;
+      end
+      busy <= '0;
+      map_applied <= 32'h0F_E40F_E4;
+    end else begin
+      // Take and judge a request
+      if (req_valid && req_ready) begin
+        logic refused;
+        cmd_t cmd;
+        refused = judge_refused(req_kind, req_beam, req_imm, longint'(req_ts), req_arg0);
+        if (!req_imm && longint'(req_ts) < longint'(ts_now) + D_MIN)
+          fail($sformatf("late command kind %0d at %0d, now %0d", req_kind, req_ts, ts_now));
+        if (load_pending) fail("request during a pending timestamp load");
+        if (req_kind == 2'd0 && shadow[req_beam] != SH_READY)
+          fail($sformatf("swap of beam %0d whose shadow is %0d", req_beam, shadow[req_beam]));
+        // The scheduler forms a request a cycle before the judgement
+        if (req_kind == 2'd0 && req_imm == busy_q[req_beam])
+          fail($sformatf(
+               "swap of beam %0d: immediate %b, train_busy %b", req_beam, req_imm, busy_q[req_beam]
+               ));
+        if (req_kind == 2'd0 && !req_imm && ((longint'(req_ts) - longint'(frame_last)) % FRAME_LEN != 0 ||
+            longint'(req_ts) > longint'(ts_now) + 32 + FRAME_LEN))
+          fail($sformatf(
+               "training swap of beam %0d at %0d, not the first boundary", req_beam, req_ts));
+        if (req_kind == 2'd0 && refuse_swaps > 0) refuse_swaps--;
+        if (req_kind == 2'd2 && refuse_maps > 0) refuse_maps--;
+        rsp_valid <= 1'b1;
+        rsp_src <= 2'd1;
+        rsp_refused <= refused;
+        if (!refused) begin
+          cmd.kind = req_kind;
+          cmd.beam = req_beam;
+          cmd.ts   = req_imm ? longint'(ts_now) + D_MIN : longint'(req_ts);
+          cmd.arg0 = req_arg0;
+          queue.push_back(cmd);
+          if (req_kind == 2'd0) shadow[req_beam] <= SH_QUEUED;
+          if (req_kind == 2'd2) check_map(req_arg0);
+        end
+      end
+
+      // Apply commands whose time has come, noting a map and a swap together
+      begin
+        logic map_now, swap_now;
+        map_now  = 1'b0;
+        swap_now = 1'b0;
+        foreach (queue[i]) begin
+          if (queue[i].ts == longint'(ts_now) && queue[i].kind == 2'd2) map_now = 1'b1;
+          if (queue[i].ts == longint'(ts_now) && queue[i].kind == 2'd0) swap_now = 1'b1;
+        end
+        if (map_now && swap_now) same_sample++;
+      end
+      for (int i = queue.size() - 1; i >= 0; i--) begin
+        if (queue[i].ts == longint'(ts_now)) begin
+          if (queue[i].kind == 2'd0) begin
+            for (int b = 0; b < N_BEAM; b++) begin
+              if (queue[i].arg0[b]) begin
+                shadow[b] <= SH_GUARD;
+                guard_left[b] <= GUARD_LEN;
+                if (result_at[b] < 0) busy[b] <= 1'b0;
+                swaps_applied[b] <= swaps_applied[b] + 1;
+              end
+            end
+          end else if (queue[i].kind == 2'd2) begin
+            map_applied <= queue[i].arg0;
+            map_count   <= map_count + 1;
+          end
+          queue.delete(i);
+        end
+      end
+
+      // Cancel the queue at a timestamp load
+      if (load_done) begin
+        foreach (queue[i]) begin
+          if (queue[i].kind == 2'd0) begin
+            for (int b = 0; b < N_BEAM; b++) if (queue[i].arg0[b]) shadow[b] <= SH_READY;
+          end
+        end
+        queue.delete();
+      end
+
+      // Run out the guard
+      for (int b = 0; b < N_BEAM; b++) begin
+        if (shadow[b] == SH_GUARD) begin
+          if (guard_left[b] <= 1) shadow[b] <= SH_FREE;
+          else guard_left[b] <= guard_left[b] - 1;
+        end
+      end
+
+      // Discard a ready shadow
+      for (int b = 0; b < N_BEAM; b++) begin
+        if (ho_discard[b]) begin
+          discards[b] <= discards[b] + 1;
+          if (shadow[b] == SH_READY) begin
+            shadow[b] <= SH_FREE;
+            if (result_at[b] < 0) busy[b] <= 1'b0;
+          end else begin
+            fail($sformatf("discard of beam %0d whose shadow is %0d", b, shadow[b]));
+          end
+        end
+      end
+
+      // Train: busy from the window to the swap, result after TRAIN_LAT
+      if (treq_valid && treq_ready) begin
+        busy[treq_beam] <= 1'b1;
+        result_at[treq_beam] <= int'(cycle) + TRAIN_LAT;
+        windows[treq_beam] <= windows[treq_beam] + 1;
+        check_window();
+      end
+      for (int b = 0; b < N_BEAM; b++) begin
+        if (result_at[b] >= 0 && cycle >= result_at[b] && !block_train[b] && shadow[b] == SH_FREE &&
+            !ho_discard[b]) begin
+          shadow[b] <= SH_READY;
+          result_at[b] <= -1;
+        end
+        if (resteer_req[b]) begin
+          resteers[b] <= resteers[b] + 1;
+          if (shadow[b] != SH_FREE || busy[b]) fail($sformatf("re-steer of busy beam %0d", b));
+          resteer_at[b] <= int'(cycle) + RESTEER_LAT;
+        end
+        if (resteer_at[b] >= 0 && cycle >= resteer_at[b]) begin
+          if (shadow[b] == SH_FREE && !busy[b]) begin
+            shadow[b] <= SH_READY;
+          end
+          resteer_at[b] <= -1;
+        end
+      end
+
+      // Free queued and ready shadows in a control-plane reset
+      if (ctl_rst) begin
+        queue.delete();
+        for (int b = 0; b < N_BEAM; b++) begin
+          if (shadow[b] == SH_READY || shadow[b] == SH_QUEUED) shadow[b] <= SH_FREE;
+          result_at[b]  <= -1;
+          resteer_at[b] <= -1;
+        end
+        busy <= '0;
+      end
+    end
+  end
+
+  // Check that a map is a permutation with the scheduler's enables
+  task automatic check_map(input logic [31:0] word);
+    logic [3:0] seen;
+    seen = '0;
+    for (int p = 0; p < N_BEAM; p++) begin
+      if (seen[word[2*p+:2]]) fail($sformatf("map %h names a beam twice", word));
+      seen[word[2*p+:2]] = 1'b1;
+      if (word[16+2*p+:2] != word[2*p+:2]) fail($sformatf("map %h: tx map differs", word));
+    end
+    if (word[11:8] != 4'((1 << N_BEAM) - 1)) fail($sformatf("map %h: rx enables", word));
+    if (word[27:24] != 4'b0011) fail($sformatf("map %h: tx enables", word));
+  endtask
+
+  // Check a window against the prediction
+  task automatic check_window();
+    longint expect_start;
+    int b;
+    b = treq_beam;
+    expect_start = longint'(frame_last) + train_offset + ((geo_delay[32*b+:32] + 128) >> 8) - 8;
+    if (longint'(treq_start) < expect_start - 1 || longint'(treq_start) > expect_start + 1)
+      fail($sformatf("window of beam %0d at %0d, expected %0d", b, treq_start, expect_start));
+    if (longint'(treq_start) < longint'(ts_now) + 32) fail("window requested too late");
+    if (treq_slot != geo_slot[2*b+:2]) fail("window slot differs from the mast's");
+    if (!beam_mast_valid[b]) fail("window for a beam without a mast");
+    if (treq_lag_set !== !window_seen[b] || treq_lag != 4'd8)
+      fail($sformatf(
+           "window of beam %0d: lag set %b, lag %0d, first on its mast %b",
+           b,
+           treq_lag_set,
+           treq_lag,
+           !window_seen[b]
+           ));
+    window_seen[b] = 1'b1;
+  endtask
+
+  // Require the first window on a new mast within three boundaries of settling
+  int since_assign[N_BEAM];
+  logic check_first_window = 1'b0;
+
+  always @(posedge clk) begin
+    for (int b = 0; b < N_BEAM; b++) begin
+      if (!rst_n || window_seen[b] || !beam_mast_valid[b] || geo_alarm) since_assign[b] = 0;
+      else if (frame_boundary) since_assign[b]++;
+      if (check_first_window && since_assign[b] > 3)
+        fail($sformatf("beam %0d has no window three boundaries after its mast", b));
+    end
+  end
+
+  // Forget the windows of a beam whose mast changes
+  logic [  N_BEAM-1:0] window_seen = '0;
+  logic [8*N_BEAM-1:0] mast_seen = '0;
+  logic [  N_BEAM-1:0] mast_valid_seen = '0;
+
+  always @(posedge clk) begin
+    for (int b = 0; b < N_BEAM; b++) begin
+      if (beam_mast[8*b+:8] != mast_seen[8*b+:8] || beam_mast_valid[b] != mast_valid_seen[b])
+        window_seen[b] = 1'b0;
+    end
+    mast_seen <= beam_mast;
+    mast_valid_seen <= beam_mast_valid;
+  end
+
+  // ------------------------------------------------------------------
+  // Handover monitor
+
+  int done_count = 0;
+  int defer_count = 0;
+  int defer_alarm_count = 0;
+  int vel_alarm_count = 0;
+  int skip_count = 0;
+  int conflict_count = 0;
+  int ahead_mast = -1;
+  longint last_done_ts = 0;
+  logic check_physics = 1'b1;
+
+  function automatic int beam_on_port(input logic [31:0] word, input int port);
+    return word[2*port+:2];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ev_ho_defer) defer_count++;
+      if (ev_defer_alarm) defer_alarm_count++;
+      if (ev_vel_alarm) vel_alarm_count++;
+      if (ev_ho_train_skip) skip_count++;
+      if (ev_ho_slot_conflict) conflict_count++;
+      if (ev_ho_done) begin
+        real pos_b;
+        longint b_ts;
+        int a;
+        done_count++;
+        b_ts = longint'(ts_now) - 1;
+        pos_b = pos_at(cycle - 1);
+        a = beam_on_port(map_applied, 0);
+        $display("[%0t] handover %0d at %0d: position %0.3f m, AHEAD beam %0d on mast %0d", $time,
+                 done_count, b_ts, pos_b, a, beam_mast[8*a+:8]);
+        if ((b_ts - longint'(frame_last)) % FRAME_LEN != 0) fail("handover off a frame boundary");
+        if (check_physics) begin
+          int old_mast;
+          old_mast = int'(beam_mast[8*a+:8]) - 1;
+          if (pos_b - mast_x(old_mast) <= MARGIN_M - 0.01)
+            fail($sformatf(
+                 "handover ahead of the margin: %0.3f m past mast %0d",
+                 pos_b - mast_x(
+                     old_mast
+                 ),
+                 old_mast
+                 ));
+          if (pos_at(
+                  cycle - 1 - FRAME_LEN
+              ) - mast_x(
+                  old_mast
+              ) > MARGIN_M + 0.01 && defer_count == 0 && !geo_alarm)
+            fail("handover a frame later than the margin allows");
+          if (mast_x(beam_mast[8*a+:8]) <= pos_b) fail("new AHEAD mast is behind the train");
+        end
+        for (int b = 0; b < N_BEAM; b++) begin
+          int p;
+          p = -1;
+          for (int q = 0; q < N_BEAM; q++) if (beam_on_port(map_applied, q) == b) p = q;
+          if (p < 0) fail("beam missing from the map");
+          else if (beam_mast_valid[b]) begin
+            int expect_m;
+            expect_m = int'(beam_mast[8*a+:8]) + (p == 0 ? 0 : p == 1 ? -1 : p - 1);
+            if (beam_mast[8*b+:8] != expect_m)
+              fail($sformatf(
+                   "beam %0d on port %0d serves mast %0d, expected %0d",
+                   b,
+                   p,
+                   beam_mast[8*b+:8],
+                   expect_m
+                   ));
+          end
+        end
+        last_done_ts = b_ts;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Scenario helpers
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_frames(input int n);
+    repeat (n) @(posedge frame_boundary);
+  endtask
+
+  task automatic start_bench(input logic [31:0] cfg);
+    for (int m = 0; m < N_MAST; m++) mast_slot[m] = 2'(m);
+    rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait_cycles(2);
+    pos0_m  = -real'(cycle) * SPEED / FS;
+    geo_run = 1'b1;
+    @(negedge clk);
+    frame_sync = 1'b1;
+    @(negedge clk);
+    frame_sync = 1'b0;
+    reg_write(ADDR_HO_CFG, cfg);
+    reg_write(ADDR_HO_MARGIN, 32'($rtoi(MARGIN_M * 1024.0)));
+    reg_write(ADDR_HO_CTRL, 32'h1, 1'b1);
+    ctrl_auto = 1'b1;
+    init_scheduler();
+  endtask
+
+  task automatic init_scheduler();
+    logic [31:0] value;
+    reg_write(ADDR_HO_CTRL, 32'h1);
+    do reg_read(ADDR_HO_CTRL, value); while (value[0]);
+    window_seen = '0;
+    reg_read(ADDR_HO_STATUS, value);
+    if (!value[4]) fail("scheduler not active after INIT");
+    $display("[%0t] initialized: AHEAD mast %0d", $time, value[23:16]);
+  endtask
+
+  task automatic expect_count(input string what, input int seen, input int low, input int high);
+    if (seen < low || seen > high)
+      fail($sformatf("%s: %0d, expected %0d to %0d", what, seen, low, high));
+    else $display("%s: %0d", what, seen);
+  endtask
+
+  // Frames per mast at the bench speed
+  localparam int FRAMES_PER_MAST = int'(MAST_SPACING / (SPEED * FRAME_LEN / FS)) + 1;
+
+  // ------------------------------------------------------------------
+  // Scenarios
+
+  task automatic test_pass();
+    int resteer_total;
+    check_first_window = 1'b1;
+    start_bench(32'h2F80_0804);
+    wait_frames(5 * FRAMES_PER_MAST);
+    expect_count("handovers", done_count, 4, 6);
+    expect_count("deferrals", defer_count, 0, 0);
+    $display("maps applied on the sample of a swap: %0d", same_sample);
+    for (int b = 0; b < N_BEAM; b++) begin
+      $display("beam %0d: %0d windows, %0d swaps, %0d re-steers", b, windows[b], swaps_applied[b],
+               resteers[b]);
+      if (windows[b] == 0) fail($sformatf("beam %0d never trained", b));
+      resteer_total += resteers[b];
+    end
+    if (resteer_total == 0) fail("no re-steer between trainings");
+  endtask
+
+  task automatic test_stall();
+    int done_before;
+    logic [31:0] status;
+    start_bench(32'h2F80_0801);
+    // A handover queued before the stall still executes
+    wait (done_count == 1);
+    do @(posedge clk); while (!u_dut.commit_pending_reg);
+    geo_alarm = 1'b1;
+    $display("[%0t] navigation alarm with a handover queued", $time);
+    wait (done_count == 2);
+    $display("[%0t] queued handover executed during the alarm", $time);
+    // No new commit while the alarm holds
+    done_before   = done_count;
+    check_physics = 1'b0;
+    wait_frames(2 * FRAMES_PER_MAST);
+    expect_count("handovers during the alarm", done_count - done_before, 0, 0);
+    reg_read(ADDR_HO_STATUS, status);
+    if (!status[29]) fail("HO_STATUS does not show the navigation alarm");
+    geo_alarm = 1'b0;
+    $display("[%0t] navigation back", $time);
+    wait_frames(3 * FRAMES_PER_MAST);
+    expect_count("handovers after the alarm", done_count - done_before, 2, 5);
+    expect_count("maps applied on the sample of a swap", same_sample, 1, 100);
+  endtask
+
+  task automatic test_defer();
+    int spare;
+    int done_before;
+    logic [31:0] status;
+    start_bench(32'h2F80_0401);
+    // Starve the beam released at the first handover, the spare of the third
+    wait (done_count == 1);
+    spare = beam_on_port(map_applied, N_BEAM - 1);
+    block_train[spare] = 1'b1;
+    $display("[%0t] withholding results of spare beam %0d", $time, spare);
+    wait (defer_alarm_count == 1);
+    reg_read(ADDR_HO_STATUS, status);
+    $display("[%0t] deferral alarm after %0d deferrals", $time, status[15:8]);
+    if (status[15:8] != 8'd4) fail("deferral alarm not at DEFER_LIMIT");
+    if (!status[6]) fail("DEFER_ALARM status clear");
+    wait_frames(3);
+    if (defer_alarm_count != 1) fail("deferral alarm pulsed more than once");
+    done_before = done_count;
+    block_train[spare] = 1'b0;
+    check_physics = 1'b0;
+    wait (done_count == done_before + 1);
+    reg_read(ADDR_HO_STATUS, status);
+    if (status[15:8] != 8'd0) fail("deferral count not cleared by the handover");
+    if (!status[6]) fail("DEFER_ALARM cleared before INIT");
+    expect_count("deferrals", defer_count, 7, 100);
+  endtask
+
+  task automatic test_vel();
+    int done_before;
+    logic [31:0] status;
+    start_bench(32'h2F80_0801);
+    wait (done_count == 1);
+    vel_glitch = 1'b1;
+    wait_cycles(2 * GEO_PERIOD);
+    vel_glitch = 1'b0;
+    if (vel_alarm_count != 1) fail("no velocity alarm");
+    done_before = done_count;
+    wait_frames(2 * FRAMES_PER_MAST);
+    expect_count("handovers while frozen", done_count - done_before, 0, 0);
+    reg_read(ADDR_HO_STATUS, status);
+    if (!status[7]) fail("VEL_ALARM status clear");
+    check_physics = 1'b0;
+    init_scheduler();
+    reg_read(ADDR_HO_STATUS, status);
+    if (status[7]) fail("VEL_ALARM not cleared by INIT");
+    done_before = done_count;
+    wait_frames(3 * FRAMES_PER_MAST);
+    expect_count("handovers after INIT", done_count - done_before, 2, 5);
+  endtask
+
+  task automatic test_discard();
+    int total;
+    start_bench(32'h2F80_0801);
+    wait (done_count == 1);
+    refuse_swaps = 1;
+    $display("[%0t] refusing the next swap", $time);
+    wait (refuse_swaps == 0);
+    wait_cycles(4);
+    total = 0;
+    for (int b = 0; b < N_BEAM; b++) total += discards[b];
+    expect_count("discards after the refusal", total, 1, 1);
+    wait_frames(2 * FRAMES_PER_MAST);
+    expect_count("handovers", done_count, 2, 5);
+  endtask
+
+  task automatic test_slot();
+    int far_beam;
+    int windows_before;
+    // The farthest spare's mast shares the AHEAD mast's slot
+    start_bench(32'h2F80_0801);
+    wait (done_count == 1);
+    for (int m = 0; m < N_MAST; m++) mast_slot[m] = 2'(m % 2);
+    far_beam = beam_on_port(map_applied, N_BEAM - 1);
+    wait_cycles(3 * GEO_PERIOD);
+    if (conflict_count == 0) fail("no slot conflict flagged");
+    windows_before = windows[far_beam];
+    wait_frames(3);
+    if (windows[far_beam] != windows_before) fail("blocked beam got a window");
+    $display("slot conflicts flagged: %0d, blocked beam %0d", conflict_count, far_beam);
+  endtask
+
+  task automatic test_tsload();
+    longint old_b;
+    int done_before;
+    start_bench(32'h2F80_0801);
+    wait (done_count == 1);
+    do @(posedge clk); while (!u_dut.commit_pending_reg);
+    old_b = u_dut.commit_early_reg + 1;
+    done_before = done_count;
+    // Load a backward time base with the handover queued
+    load_value = 64'd1000;
+    load_arm = 1'b1;
+    @(negedge clk);
+    frame_sync = 1'b1;
+    @(negedge clk);
+    frame_sync = 1'b0;
+    wait (load_done);
+    @(negedge clk);
+    load_arm = 1'b0;
+    $display("[%0t] timestamp loaded, queued handover for %0d dropped", $time, old_b);
+    wait_cycles(16);
+    if (u_dut.commit_pending_reg) fail("handover still queued after the load");
+    check_physics = 1'b0;
+    wait_frames(3 * FRAMES_PER_MAST);
+    expect_count("handovers after the load", done_count - done_before, 2, 5);
+  endtask
+
+  task automatic test_ctlrst();
+    logic [31:0] status;
+    int done_before;
+    start_bench(32'h2F80_0801);
+    wait (done_count == 1);
+    do @(posedge clk); while (!u_dut.commit_pending_reg);
+    @(negedge clk);
+    ctl_rst = 1'b1;
+    wait_cycles(RST_LEN);
+    @(negedge clk);
+    ctl_rst = 1'b0;
+    done_before = done_count;
+    reg_read(ADDR_HO_STATUS, status);
+    if (status[4]) fail("scheduler still active after the control-plane reset");
+    if (beam_mast_valid != '0) fail("masts kept over the control-plane reset");
+    wait_frames(FRAMES_PER_MAST);
+    expect_count("handovers while reset", done_count - done_before, 0, 0);
+    check_physics = 1'b0;
+    init_scheduler();
+    wait_frames(3 * FRAMES_PER_MAST);
+    expect_count("handovers after INIT", done_count - done_before, 2, 5);
+  endtask
+
+  // Place every window before the boundary's lead, so each is skipped
+  task automatic test_late_window();
+    int total;
+    train_offset = 32'd20;
+    start_bench(32'h2F80_0801);
+    wait_frames(4);
+    total = 0;
+    for (int b = 0; b < N_BEAM; b++) total += windows[b];
+    expect_count("windows requested", total, 0, 0);
+    expect_count("skipped window events", skip_count, 3, 1000);
+  endtask
+
+  // Check reset values, field masks, byte strobes and read-only words
+  task automatic test_regs();
+    logic [31:0] value;
+    logic [31:0] trk_en_bits;
+    logic        err;
+    int          restarts;
+    trk_en_bits = 32'(((1 << N_BEAM) - 1) << 24);
+    for (int m = 0; m < N_MAST; m++) mast_slot[m] = 2'(m);
+    rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait_cycles(2);
+    reg_read(ADDR_HO_CTRL, value);
+    if (value != 32'h0) fail($sformatf("HO_CTRL reset %h", value));
+    reg_read(ADDR_HO_CFG, value);
+    if (value != (32'h2F20_0801 & (32'hF0FF_FFFF | trk_en_bits)))
+      fail($sformatf("HO_CFG reset %h", value));
+    reg_read(ADDR_HO_MARGIN, value);
+    if (value != 32'h800) fail($sformatf("HO_MARGIN reset %h", value));
+    reg_read(16'h00EC, value);
+    if (value != 32'h053E_14F9) fail($sformatf("TRK_GAIN reset %h", value));
+    reg_read(16'h00F0, value);
+    if (value != 32'h1000_0000) fail($sformatf("TRK_CFG reset %h", value));
+    reg_read(16'h00F4, value);
+    if (value != 32'h10C7_0432) fail($sformatf("TRK_ACQ reset %h", value));
+    reg_read(ADDR_HO_STATUS, value);
+    if (value != 32'h0) fail($sformatf("HO_STATUS reset %h", value));
+    reg_read(ADDR_TRK_STATUS, value);
+    if (value != 32'h0) fail($sformatf("TRK_STATUS reset %h", value));
+
+    // Reserved bits read 0
+    reg_write(ADDR_HO_CFG, 32'hFFFF_FFFF);
+    reg_read(ADDR_HO_CFG, value);
+    if (value != (32'h70FF_FFFF | trk_en_bits)) fail($sformatf("HO_CFG mask %h", value));
+    reg_write(ADDR_HO_MARGIN, 32'hFFFF_FFFF);
+    reg_read(ADDR_HO_MARGIN, value);
+    if (value != 32'h000F_FFFF) fail($sformatf("HO_MARGIN mask %h", value));
+
+    // Byte strobes select the bytes written
+    @(negedge clk);
+    win_req   = 1'b1;
+    win_we    = 1'b1;
+    win_addr  = 16'h00EC;
+    win_wdata = 32'hAABB_CCDD;
+    win_wmask = 32'h00FF_00FF;
+    do @(posedge clk); while (!win_ack);
+    @(negedge clk);
+    win_req = 1'b0;
+    win_we  = 1'b0;
+    reg_read(16'h00EC, value);
+    if (value != 32'h05BB_14DD) fail($sformatf("TRK_GAIN after a strobed write %h", value));
+
+    // Status words ignore writes, INIT is refused without CTRL.AUTO
+    reg_write(ADDR_HO_STATUS, 32'hFFFF_FFFF);
+    reg_read(ADDR_HO_STATUS, value);
+    if (value != 32'h0) fail("HO_STATUS took a write");
+    ctrl_auto = 1'b0;
+    win_access(1'b1, ADDR_HO_CTRL, 32'h3, value, err);
+    if (!err) fail("INIT without CTRL.AUTO not refused");
+    wait_cycles(4);
+    if (u_dut.init_pending_reg) fail("refused INIT started");
+
+    // TRK_RESTART pulses once and reads 0
+    restarts = 0;
+    fork
+      repeat (20) begin
+        @(posedge clk);
+        if (trk_restart) restarts++;
+      end
+      reg_write(ADDR_HO_CTRL, 32'h2);
+    join
+    reg_read(ADDR_HO_CTRL, value);
+    expect_count("restart pulses", restarts, 1, 1);
+    if (value != 32'h0) fail($sformatf("HO_CTRL reads %h after TRK_RESTART", value));
+  endtask
+
+  // Watch requests made while the scheduler should be silent
+  always @(posedge clk) begin
+    if (rst_n && ctrl_auto && req_valid && !u_dut.active_reg && !u_dut.init_map_due_reg)
+      fail("request while not active");
+  end
+
+  // Run the selected scenario
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "ho_pass";
+    $display("test %s, N_BEAM %0d, N_MAST %0d, %0d frames per mast", test_name, N_BEAM, N_MAST,
+             FRAMES_PER_MAST);
+    case (test_name)
+      "ho_pass":        test_pass();
+      "ho_stall":       test_stall();
+      "ho_defer":       test_defer();
+      "ho_vel":         test_vel();
+      "ho_discard":     test_discard();
+      "ho_slot":        test_slot();
+      "ho_tsload":      test_tsload();
+      "ho_ctlrst":      test_ctlrst();
+      "ho_regs":        test_regs();
+      "ho_late_window": test_late_window();
+      default:          fail($sformatf("unknown test %s", test_name));
+    endcase
+    if (errors == 0) $display("PASS %s", test_name);
+    else $error("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+  // Stop a run that hangs
+  initial begin
+    #100ms;
+    $error("FAIL %s: time-out", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,765 @@
+// Handover scheduler
+
+`include "lsbf_defs.vh"
+`include "lsbf_regmap.vh"
+
+module lsbf_handover #(
+    parameter N_BEAM = 4,
+    parameter N_MAST = 64
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire                                 ctl_rst,
+    input  wire                                 ctrl_auto,
+    input  wire                                 ho_init,
+    output wire                                 init_allowed,
+    output wire                                 init_busy,
+    input  wire [           `LSBF_HO_CNT_W-1:0] cfg_train_interval,
+    input  wire [           `LSBF_HO_CNT_W-1:0] cfg_defer_limit,
+    input  wire [          `LSBF_HO_STEP_W-1:0] cfg_resteer_step,
+    input  wire [        `LSBF_HO_MARGIN_W-1:0] cfg_margin,
+    input  wire [        `LSBF_FRAME_LEN_W-1:0] cfg_frame_len,
+    input  wire [      `LSBF_DATA_W*N_BEAM-1:0] cfg_train_offset,
+    input  wire [               `LSBF_TS_W-1:0] ts_now,
+    input  wire                                 load_pending,
+    input  wire                                 load_done,
+    input  wire                                 frame_boundary,
+    input  wire [               `LSBF_TS_W-1:0] frame_last,
+    input  wire [               `LSBF_TS_W-1:0] frame_next,
+    input  wire                                 geo_valid,
+    input  wire [       `LSBF_DIR_W*N_BEAM-1:0] geo_u,
+    input  wire [       `LSBF_DIR_W*N_BEAM-1:0] geo_v,
+    input  wire [     `LSBF_RANGE_W*N_BEAM-1:0] geo_range,
+    input  wire [     `LSBF_RANGE_W*N_BEAM-1:0] geo_delay,
+    input  wire [`LSBF_TRAIN_SLOT_W*N_BEAM-1:0] geo_slot,
+    input  wire [             `LSBF_DATA_W-1:0] geo_vel,
+    input  wire [         `LSBF_MAST_IDX_W-1:0] geo_mast_cur,
+    input  wire                                 geo_alarm,
+    input  wire [    `LSBF_SHADOW_W*N_BEAM-1:0] shadow_state,
+    input  wire [                   N_BEAM-1:0] train_busy,
+    output wire                                 req_valid,
+    input  wire                                 req_ready,
+    output wire [             `LSBF_KIND_W-1:0] req_kind,
+    output wire [                          1:0] req_beam,
+    output wire                                 req_imm,
+    output wire [               `LSBF_TS_W-1:0] req_ts,
+    output wire [             `LSBF_DATA_W-1:0] req_arg0,
+    output wire [             `LSBF_DATA_W-1:0] req_arg1,
+    input  wire                                 rsp_valid,
+    input  wire [                          1:0] rsp_src,
+    input  wire                                 rsp_refused,
+    output wire                                 treq_valid,
+    input  wire                                 treq_ready,
+    output wire [                          1:0] treq_beam,
+    output wire [               `LSBF_TS_W-1:0] treq_start,
+    output wire [       `LSBF_TRAIN_SLOT_W-1:0] treq_slot,
+    output wire                                 treq_lag_set,
+    output wire [              `LSBF_LAG_W-1:0] treq_lag,
+    output wire [                   N_BEAM-1:0] resteer_req,
+    output wire [                   N_BEAM-1:0] ho_discard,
+    output wire [  `LSBF_MAST_IDX_W*N_BEAM-1:0] beam_mast,
+    output wire [                   N_BEAM-1:0] beam_mast_valid,
+    output wire [             `LSBF_DATA_W-1:0] ho_status,
+    output wire [                         15:0] ho_beam_status,
+    output wire                                 ev_ho_defer,
+    output wire                                 ev_ho_done,
+    output wire                                 ev_defer_alarm,
+    output wire                                 ev_vel_alarm,
+    output wire                                 ev_ho_train_skip,
+    output wire                                 ev_ho_slot_conflict
+);
+
+  localparam TS_W = `LSBF_TS_W;
+  localparam DW = `LSBF_DATA_W;
+  localparam MW = `LSBF_MAST_IDX_W;
+  localparam UW = `LSBF_DIR_W;
+  localparam SW = `LSBF_SHADOW_W;
+  localparam TW = `LSBF_TRAIN_SLOT_W;
+  localparam RW = `LSBF_RANGE_W;
+  localparam CW = `LSBF_HO_CNT_W;
+  localparam PW = 2;
+  localparam BW = 2;
+  localparam AUTO_OK = N_BEAM >= 3;
+  localparam [TS_W-1:0] DECIDE_LEAD = `LSBF_HO_DECIDE_LEAD;
+  localparam [TS_W-1:0] DECIDE_MIN = `LSBF_HO_DECIDE_MIN;
+  localparam [TS_W-1:0] SWAP_LEAD = `LSBF_HO_SWAP_LEAD;
+
+  // Sequencer request sources
+  localparam [1:0] RQ_IDLE = 2'd0;
+  localparam [1:0] RQ_VALID = 2'd1;
+  localparam [1:0] RQ_WAIT = 2'd2;
+  localparam [1:0] WHAT_INIT = 2'd0;
+  localparam [1:0] WHAT_COMMIT = 2'd1;
+  localparam [1:0] WHAT_SWAP = 2'd2;
+
+  integer                 b;
+  integer                 c;
+
+  wire                    clear = !rst_n || ctl_rst || !ctrl_auto;
+
+  // Roles as map ports, masts follow from the AHEAD mast
+  reg                     active_reg;
+  reg                     init_pending_reg;
+
+  // Per-beam progress on its mast
+  reg     [ 2*N_BEAM-1:0] settle_reg;
+  reg     [   N_BEAM-1:0] windowed_reg;
+  reg     [   N_BEAM-1:0] swapped_reg;
+  reg     [   N_BEAM-1:0] swap_posted_reg;
+  reg     [CW*N_BEAM-1:0] since_reg;
+  reg     [UW*N_BEAM-1:0] u_ref_reg;
+  reg     [UW*N_BEAM-1:0] v_ref_reg;
+  reg     [TW*N_BEAM-1:0] slot_reg;
+  reg     [   N_BEAM-1:0] blocked_reg;
+
+  // Handover progress
+  reg                     vel_alarm_reg;
+  reg                     defer_alarm_reg;
+  reg     [       CW-1:0] defer_cnt_reg;
+  reg                     decided_reg;
+  reg     [     TS_W-1:0] decide_ts_reg;
+  reg                     commit_due_reg;
+  reg     [       DW-1:0] commit_map_reg;
+  reg                     commit_pending_reg;
+  reg     [     TS_W-1:0] commit_early_reg;
+  reg                     init_map_due_reg;
+  reg     [       DW-1:0] init_map_reg;
+
+  // Sequencer request
+  reg     [          1:0] rq_state_reg;
+  reg     [          1:0] rq_what_reg;
+  reg     [       BW-1:0] rq_beam_reg;
+  reg                     rq_imm_reg;
+  reg     [     TS_W-1:0] rq_ts_reg;
+  reg     [       DW-1:0] rq_arg0_reg;
+
+  // Events
+  reg                     ev_defer_reg;
+  reg                     ev_done_reg;
+  reg                     ev_defer_alarm_reg;
+  reg                     ev_vel_alarm_reg;
+  reg                     ev_skip_reg;
+  reg                     ev_conflict_reg;
+  reg     [   N_BEAM-1:0] resteer_reg;
+  reg     [   N_BEAM-1:0] discard_reg;
+
+  // Read one beam's bit
+  function pick;
+    input [N_BEAM-1:0] bits;
+    input [BW-1:0] beam;
+    integer k;
+    begin
+      pick = 1'b0;
+      for (k = 0; k < N_BEAM; k = k + 1) begin
+        if (beam == k[BW-1:0]) begin
+          pick = bits[k];
+        end
+      end
+    end
+  endfunction
+
+  // Find the lowest set bit
+  function [BW-1:0] beam_first;
+    input [N_BEAM-1:0] bits;
+    integer k;
+    begin
+      beam_first = {BW{1'b0}};
+      for (k = N_BEAM - 1; k >= 0; k = k - 1) begin
+        if (bits[k]) begin
+          beam_first = k[BW-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Set one beam's bit
+  function [N_BEAM-1:0] one_hot;
+    input [BW-1:0] beam;
+    integer k;
+    begin
+      one_hot = {N_BEAM{1'b0}};
+      for (k = 0; k < N_BEAM; k = k + 1) begin
+        one_hot[k] = beam == k[BW-1:0];
+      end
+    end
+  endfunction
+
+  // Pick out fields of one beam
+  function [PW-1:0] port_of;
+    input [PW*N_BEAM-1:0] ports;
+    input integer beam;
+    begin
+      port_of = ports[beam*PW+:PW];
+    end
+  endfunction
+
+  // Find the roles of the AHEAD beam and the next spare
+  wire [PW*N_BEAM-1:0] role_port;
+  wire [MW*N_BEAM-1:0] role_mast;
+  wire [N_BEAM-1:0] role_mast_valid;
+  wire [MW-1:0] role_ahead_mast;
+  wire [N_BEAM-1:0] assigned;
+  wire [BW-1:0] ahead_beam;
+  wire [BW-1:0] behind_beam;
+  wire [BW-1:0] spare_beam;
+  wire [DW-1:0] map_next;
+  wire [DW-1:0] map_rotated;
+  wire treq_take = treq_valid && treq_ready;
+  wire spare_ready = AUTO_OK && pick(role_mast_valid, spare_beam) && pick(swapped_reg, spare_beam);
+
+  // Judge the slot of every beam against the higher ranks
+  reg [N_BEAM-1:0] blocked_now;
+
+  always @* begin
+    blocked_now = {N_BEAM{1'b0}};
+    for (b = 0; b < N_BEAM; b = b + 1) begin
+      for (c = 0; c < N_BEAM; c = c + 1) begin
+        if (c != b && active_reg && role_mast_valid[b] && role_mast_valid[c] &&
+            settle_reg[2*b+1] && settle_reg[2*c+1] &&
+            port_of(
+                role_port, c
+            ) < port_of(
+                role_port, b
+            ) && slot_reg[c*TW+:TW] == slot_reg[b*TW+:TW]) begin
+          blocked_now[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count down to the next boundary, so no 64-bit subtract sits on a path
+  // The count restarts from FRAME_LEN at every boundary. A load lands D_LOAD
+  // cycles after its boundary, which the restart value takes into account.
+  localparam LEN_W = `LSBF_FRAME_LEN_W;
+  localparam HALF_W = TS_W / 2;
+  localparam [LEN_W-1:0] AFTER_BOUNDARY = 2;
+  localparam [LEN_W-1:0] AFTER_LOAD = `LSBF_D_LOAD + 1;
+
+  reg [ LEN_W-1:0] to_next_reg;
+  reg [       2:0] moved_reg;
+  reg [  HALF_W:0] after_low_reg;
+  reg [HALF_W-1:0] after_high_reg;
+  reg [  TS_W-1:0] frame_after_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      to_next_reg <= {LEN_W{1'b1}};
+      moved_reg   <= 3'b000;
+    end else begin
+      if (load_done) begin
+        to_next_reg <= cfg_frame_len - AFTER_LOAD;
+      end else if (frame_boundary) begin
+        to_next_reg <= cfg_frame_len - AFTER_BOUNDARY;
+      end else begin
+        to_next_reg <= to_next_reg - 1'b1;
+      end
+      moved_reg <= {moved_reg[1:0], frame_boundary || load_done};
+    end
+  end
+
+  // Add FRAME_LEN to the next boundary in two halves
+  always @(posedge clk) begin
+    after_low_reg   <= {1'b0, frame_next[HALF_W-1:0]} + {1'b0, cfg_frame_len};
+    after_high_reg  <= frame_next[TS_W-1:HALF_W];
+    frame_after_reg <= {after_high_reg + after_low_reg[HALF_W], after_low_reg[HALF_W-1:0]};
+  end
+
+  // Judge nothing while the count or the sum is stale
+  wire boundary_moving = frame_boundary || load_done || (moved_reg != 3'b000);
+  wire len_zero = cfg_frame_len == {LEN_W{1'b0}};
+  wire [LEN_W-1:0] to_next = to_next_reg;
+  wire decide_window = (to_next <= DECIDE_LEAD[LEN_W-1:0]) &&
+      (to_next >= DECIDE_MIN[LEN_W-1:0]) && !boundary_moving && !len_zero;
+  wire decide_start = geo_valid && active_reg && AUTO_OK && !vel_alarm_reg && !geo_alarm &&
+      !decided_reg && !commit_due_reg && !commit_pending_reg && !load_pending &&
+      decide_window && !init_pending_reg;
+  wire decide_done;
+  wire decide_past;
+
+  lsbf_ho_decide u_decide (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (ctl_rst || !ctrl_auto || load_done),
+      .start           (decide_start),
+      .geo_u           (geo_u[ahead_beam*UW+:UW]),
+      .geo_range_coarse(geo_range[ahead_beam*RW+`LSBF_HO_RANGE_SHIFT+:RW-`LSBF_HO_RANGE_SHIFT]),
+      .geo_vel_coarse  (geo_vel[DW-1:`LSBF_HO_VEL_SHIFT]),
+      .lead            (to_next[`LSBF_HO_DT_W-1:0]),
+      .margin          (cfg_margin),
+      .done            (decide_done),
+      .past            (decide_past)
+  );
+
+  wire defer_now = decide_done && decide_past && !spare_ready;
+  wire commit_now = decide_done && decide_past && spare_ready;
+
+  // Judge the sequencer's answer
+  wire rsp_mine = rq_state_reg == RQ_WAIT && rsp_valid && rsp_src == `LSBF_SRC_HO;
+  wire rsp_ok = rsp_mine && !rsp_refused;
+  wire rsp_bad = rsp_mine && rsp_refused;
+  wire commit_refused = rsp_bad && rq_what_reg == WHAT_COMMIT;
+  wire defer_event = defer_now || commit_refused;
+  // Spot the boundary a cycle ahead by equality, which keeps a 64-bit compare
+  // off the role update. A load moves the time base but also drops the handover.
+  reg  commit_hit_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      commit_hit_reg <= 1'b0;
+    end else begin
+      commit_hit_reg <= commit_pending_reg && ts_now == commit_early_reg;
+    end
+  end
+
+  wire commit_apply = commit_pending_reg && commit_hit_reg && !load_done;
+  // Let a queued handover finish before INIT assigns the roles again
+  wire allocate = init_pending_reg && geo_valid && AUTO_OK && !commit_due_reg &&
+      !commit_pending_reg && !(rq_state_reg != RQ_IDLE && rq_what_reg == WHAT_COMMIT);
+
+  // Take INIT and mark the scheduler active once the roles are assigned
+  always @(posedge clk) begin
+    if (clear) begin
+      active_reg       <= 1'b0;
+      init_pending_reg <= 1'b0;
+    end else begin
+      if (ho_init && AUTO_OK) begin
+        init_pending_reg <= 1'b1;
+      end else if (allocate) begin
+        init_pending_reg <= 1'b0;
+      end
+      if (allocate) begin
+        active_reg <= 1'b1;
+      end
+    end
+  end
+
+  // Assign roles at INIT and rotate them at a committed boundary
+
+  lsbf_ho_roles #(
+      .N_BEAM(N_BEAM),
+      .N_MAST(N_MAST)
+  ) u_roles (
+      .clk         (clk),
+      .clear       (clear),
+      .allocate    (allocate),
+      .rotate_now  (commit_apply && active_reg),
+      .geo_mast_cur(geo_mast_cur),
+      .port        (role_port),
+      .mast        (role_mast),
+      .mast_valid  (role_mast_valid),
+      .ahead_mast  (role_ahead_mast),
+      .assigned    (assigned),
+      .ahead_beam  (ahead_beam),
+      .behind_beam (behind_beam),
+      .spare_beam  (spare_beam),
+      .map_next    (map_next),
+      .map_rotated (map_rotated)
+  );
+
+  // Spot a swap landing, the shadow entering guard
+  reg [N_BEAM-1:0] guard_seen_reg;
+  reg [N_BEAM-1:0] swap_landed;
+
+  always @* begin
+    for (b = 0; b < N_BEAM; b = b + 1) begin
+      swap_landed[b] = shadow_state[b*SW+:SW] == `LSBF_SHADOW_GUARD && !guard_seen_reg[b];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      guard_seen_reg <= {N_BEAM{1'b0}};
+    end else begin
+      for (b = 0; b < N_BEAM; b = b + 1) begin
+        guard_seen_reg[b] <= shadow_state[b*SW+:SW] == `LSBF_SHADOW_GUARD;
+      end
+    end
+  end
+
+  // Count settled predictions, windows and swaps on each mast
+
+  always @(posedge clk) begin
+    if (clear) begin
+      settle_reg   <= {(2 * N_BEAM) {1'b0}};
+      windowed_reg <= {N_BEAM{1'b0}};
+      swapped_reg  <= {N_BEAM{1'b0}};
+      since_reg    <= {(CW * N_BEAM) {1'b0}};
+      slot_reg     <= {(TW * N_BEAM) {1'b0}};
+      blocked_reg  <= {N_BEAM{1'b0}};
+    end else begin
+      if (geo_valid) begin
+        slot_reg <= geo_slot;
+      end
+      blocked_reg <= blocked_now;
+      for (b = 0; b < N_BEAM; b = b + 1) begin
+        if (assigned[b]) begin
+          settle_reg[2*b+:2] <= 2'd0;
+          windowed_reg[b] <= 1'b0;
+          swapped_reg[b] <= 1'b0;
+          since_reg[b*CW+:CW] <= {CW{1'b0}};
+        end else begin
+          if (geo_valid && !settle_reg[2*b+1]) begin
+            settle_reg[2*b+:2] <= settle_reg[2*b+:2] + 2'd1;
+          end
+          if (treq_take && treq_beam == b[BW-1:0]) begin
+            windowed_reg[b] <= 1'b1;
+            since_reg[b*CW+:CW] <= {CW{1'b0}};
+          end else if (frame_boundary && active_reg && since_reg[b*CW+:CW] != {CW{1'b1}}) begin
+            since_reg[b*CW+:CW] <= since_reg[b*CW+:CW] + 1'b1;
+          end
+          if (swap_landed[b]) begin
+            swapped_reg[b] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Decide which beams train in the frame that starts now
+  wire [CW-1:0] interval = (cfg_train_interval == {CW{1'b0}}) ? {{(CW - 1) {1'b0}}, 1'b1} :
+      cfg_train_interval;
+  reg [N_BEAM-1:0] due_new;
+
+  always @* begin
+    for (b = 0; b < N_BEAM; b = b + 1) begin
+      due_new[b] = role_mast_valid[b] && settle_reg[2*b+1] && !blocked_reg[b] &&
+          (!windowed_reg[b] || (since_reg[b*CW+:CW] + 1'b1 >= interval));
+    end
+  end
+
+  wire window_skip;
+
+  lsbf_ho_window #(
+      .N_BEAM(N_BEAM)
+  ) u_window (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (ctl_rst || !ctrl_auto),
+      .ts_now          (ts_now),
+      .load_pending    (load_pending),
+      .load_done       (load_done),
+      .frame_boundary  (frame_boundary),
+      .frame_last      (frame_last),
+      .active          (active_reg),
+      .due_new         (due_new),
+      .first_window    (~windowed_reg),
+      .train_busy      (train_busy),
+      .cfg_train_offset(cfg_train_offset),
+      .geo_delay       (geo_delay),
+      .slot            (slot_reg),
+      .treq_valid      (treq_valid),
+      .treq_ready      (treq_ready),
+      .treq_beam       (treq_beam),
+      .treq_start      (treq_start),
+      .treq_slot       (treq_slot),
+      .treq_lag_set    (treq_lag_set),
+      .treq_lag        (treq_lag),
+      .skip            (window_skip)
+  );
+
+  // Queue a swap for the first ready shadow
+  reg [N_BEAM-1:0] swap_wanted;
+
+  always @* begin
+    for (b = 0; b < N_BEAM; b = b + 1) begin
+      swap_wanted[b] = active_reg && !swap_posted_reg[b] &&
+          shadow_state[b*SW+:SW] == `LSBF_SHADOW_READY;
+    end
+  end
+
+  wire [BW-1:0] swap_beam = beam_first(swap_wanted);
+  wire next_near = to_next[LEN_W-1] || (to_next < SWAP_LEAD[LEN_W-1:0]);
+  wire [TS_W-1:0] swap_boundary = next_near ? frame_after_reg : frame_next;
+  wire swap_imm = !pick(train_busy, swap_beam) || cfg_frame_len == {`LSBF_FRAME_LEN_W{1'b0}};
+
+  // Post one command at a time on the handover port
+  wire rq_free = rq_state_reg == RQ_IDLE && !load_pending && !boundary_moving;
+  wire rq_init = rq_free && init_map_due_reg;
+  wire rq_commit = rq_free && !init_map_due_reg && commit_due_reg;
+  wire rq_swap = rq_free && !init_map_due_reg && !commit_due_reg && swap_wanted != {N_BEAM{1'b0}};
+
+  always @(posedge clk) begin
+    if (clear) begin
+      rq_state_reg <= RQ_IDLE;
+      rq_what_reg  <= WHAT_INIT;
+      rq_beam_reg  <= {BW{1'b0}};
+      rq_imm_reg   <= 1'b0;
+    end else begin
+      case (rq_state_reg)
+        RQ_IDLE: begin
+          if (rq_init) begin
+            rq_state_reg <= RQ_VALID;
+            rq_what_reg  <= WHAT_INIT;
+            rq_imm_reg   <= 1'b1;
+          end else if (rq_commit) begin
+            rq_state_reg <= RQ_VALID;
+            rq_what_reg  <= WHAT_COMMIT;
+            rq_imm_reg   <= 1'b0;
+          end else if (rq_swap) begin
+            rq_state_reg <= RQ_VALID;
+            rq_what_reg  <= WHAT_SWAP;
+            rq_beam_reg  <= swap_beam;
+            rq_imm_reg   <= swap_imm;
+          end
+        end
+        RQ_VALID: begin
+          if (req_ready) begin
+            rq_state_reg <= RQ_WAIT;
+          end
+        end
+        default: begin
+          if (rsp_mine) begin
+            rq_state_reg <= RQ_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rq_init) begin
+      rq_ts_reg   <= ts_now;
+      rq_arg0_reg <= init_map_reg;
+    end else if (rq_commit) begin
+      rq_ts_reg   <= decide_ts_reg;
+      rq_arg0_reg <= commit_map_reg;
+    end else if (rq_swap) begin
+      rq_ts_reg   <= swap_boundary;
+      rq_arg0_reg <= {{(DW - 1) {1'b0}}, 1'b1} << swap_beam;
+    end
+  end
+
+  // Prepare the cycle before a commit's boundary while the request waits
+  reg [TS_W-1:0] rq_ts_early_reg;
+
+  always @(posedge clk) begin
+    rq_ts_early_reg <= rq_ts_reg - 1'b1;
+  end
+
+  // Track queued swaps and discard a refused one
+  always @(posedge clk) begin
+    if (clear || load_done) begin
+      swap_posted_reg <= {N_BEAM{1'b0}};
+      discard_reg     <= {N_BEAM{1'b0}};
+    end else begin
+      discard_reg <= {N_BEAM{1'b0}};
+      for (b = 0; b < N_BEAM; b = b + 1) begin
+        // Keep a refused beam out until its discard lands, so it is not posted twice
+        if (rsp_mine && rq_what_reg == WHAT_SWAP && rq_beam_reg == b[BW-1:0]) begin
+          swap_posted_reg[b] <= 1'b1;
+          discard_reg[b] <= rsp_refused && shadow_state[b*SW+:SW] == `LSBF_SHADOW_READY;
+        end else if (shadow_state[b*SW+:SW] == `LSBF_SHADOW_GUARD ||
+                     shadow_state[b*SW+:SW] == `LSBF_SHADOW_FREE) begin
+          swap_posted_reg[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Run the handover from decision to boundary
+  always @(posedge clk) begin
+    if (clear || load_done) begin
+      decided_reg        <= 1'b0;
+      decide_ts_reg      <= {TS_W{1'b0}};
+      commit_due_reg     <= 1'b0;
+      commit_map_reg     <= {DW{1'b0}};
+      commit_pending_reg <= 1'b0;
+      commit_early_reg   <= {TS_W{1'b0}};
+    end else begin
+      if (decide_start) begin
+        decided_reg   <= 1'b1;
+        decide_ts_reg <= frame_next;
+      end else if (frame_boundary) begin
+        decided_reg <= 1'b0;
+      end
+      if (commit_now) begin
+        commit_due_reg <= 1'b1;
+        commit_map_reg <= map_rotated;
+      end else if (rsp_mine && rq_what_reg == WHAT_COMMIT) begin
+        commit_due_reg <= 1'b0;
+      end
+      if (rsp_ok && rq_what_reg == WHAT_COMMIT) begin
+        commit_pending_reg <= 1'b1;
+        commit_early_reg   <= rq_ts_early_reg;
+      end else if (commit_apply) begin
+        commit_pending_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Post the initial map once the roles are assigned
+  always @(posedge clk) begin
+    if (clear) begin
+      init_map_due_reg <= 1'b0;
+      init_map_reg     <= {DW{1'b0}};
+    end else if (allocate) begin
+      init_map_due_reg <= 1'b1;
+      init_map_reg     <= map_next;
+    end else if (rsp_ok && rq_what_reg == WHAT_INIT) begin
+      init_map_due_reg <= 1'b0;
+    end
+  end
+
+  // Count deferrals and raise the alarms
+  wire defer_limit_hit = cfg_defer_limit != {CW{1'b0}} &&
+      defer_cnt_reg + 1'b1 == cfg_defer_limit && !defer_alarm_reg;
+  wire vel_turned = geo_valid && active_reg && geo_vel[DW-1] && !vel_alarm_reg;
+
+  always @(posedge clk) begin
+    if (clear || allocate) begin
+      defer_cnt_reg   <= {CW{1'b0}};
+      defer_alarm_reg <= 1'b0;
+      vel_alarm_reg   <= 1'b0;
+    end else begin
+      if (commit_apply) begin
+        defer_cnt_reg <= {CW{1'b0}};
+      end else if (defer_event && defer_cnt_reg != {CW{1'b1}}) begin
+        defer_cnt_reg <= defer_cnt_reg + 1'b1;
+      end
+      if (defer_event && defer_limit_hit) begin
+        defer_alarm_reg <= 1'b1;
+      end
+      if (vel_turned) begin
+        vel_alarm_reg <= 1'b1;
+      end
+    end
+  end
+
+  // Measure how far each direction has moved at a prediction
+  reg [UW:0] du;
+  reg [UW:0] dv;
+  reg [(UW+2)*N_BEAM-1:0] moved_now;
+  reg [(UW+2)*N_BEAM-1:0] step_moved_reg;
+  reg geo_seen_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      geo_seen_reg <= 1'b0;
+    end else begin
+      geo_seen_reg <= geo_valid;
+    end
+  end
+
+  always @* begin
+    for (b = 0; b < N_BEAM; b = b + 1) begin
+      du = {geo_u[b*UW+UW-1], geo_u[b*UW+:UW]} - {u_ref_reg[b*UW+UW-1], u_ref_reg[b*UW+:UW]};
+      dv = {geo_v[b*UW+UW-1], geo_v[b*UW+:UW]} - {v_ref_reg[b*UW+UW-1], v_ref_reg[b*UW+:UW]};
+      moved_now[b*(UW+2)+:UW+2] = {1'b0, du[UW] ? -du : du} + {1'b0, dv[UW] ? -dv : dv};
+    end
+  end
+
+  always @(posedge clk) begin
+    step_moved_reg <= moved_now;
+  end
+
+  // Ask for a re-steer in the next cycle when the move reaches a full step
+  reg [N_BEAM-1:0] resteer_now;
+
+  always @* begin
+    for (b = 0; b < N_BEAM; b = b + 1) begin
+      resteer_now[b] = geo_seen_reg && active_reg && role_mast_valid[b] && windowed_reg[b] &&
+          !assigned[b] && !train_busy[b] && shadow_state[b*SW+:SW] == `LSBF_SHADOW_FREE &&
+          cfg_resteer_step != {`LSBF_HO_STEP_W{1'b0}} &&
+          step_moved_reg[b*(UW+2)+:UW+2] >= {{(UW + 2 - `LSBF_HO_STEP_W) {1'b0}}, cfg_resteer_step};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear) begin
+      u_ref_reg   <= {(UW * N_BEAM) {1'b0}};
+      v_ref_reg   <= {(UW * N_BEAM) {1'b0}};
+      resteer_reg <= {N_BEAM{1'b0}};
+    end else begin
+      resteer_reg <= resteer_now;
+      for (b = 0; b < N_BEAM; b = b + 1) begin
+        if (resteer_now[b] || (treq_take && treq_beam == b[BW-1:0])) begin
+          u_ref_reg[b*UW+:UW] <= geo_u[b*UW+:UW];
+          v_ref_reg[b*UW+:UW] <= geo_v[b*UW+:UW];
+        end
+      end
+    end
+  end
+
+  // Pulse the events
+
+  always @(posedge clk) begin
+    if (clear) begin
+      ev_defer_reg       <= 1'b0;
+      ev_done_reg        <= 1'b0;
+      ev_defer_alarm_reg <= 1'b0;
+      ev_vel_alarm_reg   <= 1'b0;
+      ev_skip_reg        <= 1'b0;
+      ev_conflict_reg    <= 1'b0;
+    end else begin
+      ev_defer_reg       <= defer_event;
+      ev_done_reg        <= commit_apply;
+      ev_defer_alarm_reg <= defer_event && defer_limit_hit;
+      ev_vel_alarm_reg   <= vel_turned;
+      ev_skip_reg        <= window_skip;
+      ev_conflict_reg    <= (blocked_now & ~blocked_reg) != {N_BEAM{1'b0}};
+    end
+  end
+
+  // Show roles and progress
+  reg [15:0] beam_status;
+
+  always @* begin
+    beam_status = 16'h0000;
+    for (b = 0; b < N_BEAM; b = b + 1) begin
+      if (active_reg) begin
+        case (port_of(
+            role_port, b
+        ))
+          2'd0:    beam_status[2*b+:2] = `LSBF_HO_ROLE_AHEAD;
+          2'd1:    beam_status[2*b+:2] = `LSBF_HO_ROLE_BEHIND;
+          default: beam_status[2*b+:2] = `LSBF_HO_ROLE_SPARE;
+        endcase
+      end
+      beam_status[8+b]  = swapped_reg[b];
+      beam_status[12+b] = role_mast_valid[b];
+    end
+  end
+
+  reg [DW-1:0] status_word;
+
+  always @* begin
+    status_word             = {DW{1'b0}};
+    status_word[1:0]        = active_reg ? ahead_beam : 2'd0;
+    status_word[3:2]        = active_reg ? behind_beam : 2'd0;
+    status_word[4]          = active_reg;
+    status_word[6]          = defer_alarm_reg;
+    status_word[7]          = vel_alarm_reg;
+    status_word[15:8]       = defer_cnt_reg;
+    status_word[23:16]      = role_ahead_mast;
+    status_word[24+:N_BEAM] = blocked_reg;
+    status_word[28]         = commit_pending_reg;
+    status_word[29]         = geo_alarm;
+  end
+
+  assign init_allowed        = AUTO_OK && ctrl_auto;
+  assign init_busy           = init_pending_reg;
+
+  assign req_valid           = rq_state_reg == RQ_VALID;
+  assign req_kind            = rq_what_reg == WHAT_SWAP ? `LSBF_KIND_SWAP : `LSBF_KIND_MAP;
+  assign req_beam            = rq_beam_reg;
+  assign req_imm             = rq_imm_reg;
+  assign req_ts              = rq_ts_reg;
+  assign req_arg0            = rq_arg0_reg;
+  assign req_arg1            = {DW{1'b0}};
+
+
+  assign resteer_req         = resteer_reg;
+  assign ho_discard          = discard_reg;
+  assign beam_mast           = role_mast;
+  assign beam_mast_valid     = role_mast_valid;
+  assign ho_status           = status_word;
+  assign ho_beam_status      = beam_status;
+
+  assign ev_ho_defer         = ev_defer_reg;
+  assign ev_ho_done          = ev_done_reg;
+  assign ev_defer_alarm      = ev_defer_alarm_reg;
+  assign ev_vel_alarm        = ev_vel_alarm_reg;
+  assign ev_ho_train_skip    = ev_skip_reg;
+  assign ev_ho_slot_conflict = ev_conflict_reg;
+
+endmodule
