@@ -788,7 +788,7 @@ Global registers
    * - 0x09C
      - ``LOAD``
      - RW
-     - 0x0080
+     - 0x0010
      - 15:0 diagonal loading factor, 12 fraction bits
    * - 0x0A0
      - ``Q_THRESH``

@@ -11,3 +11,6 @@ dv/sva/lsbf_ram_sva.sv
 dv/sva/lsbf_spreader_sva.sv
 dv/sva/lsbf_correlator_sva.sv
 dv/sva/lsbf_coef_gen_sva.sv
+dv/sva/lsbf_geometry_sva.sv
+dv/sva/lsbf_handover_sva.sv
+dv/sva/lsbf_tracker_sva.sv

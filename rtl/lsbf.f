@@ -31,6 +31,20 @@ rtl/lsbf_coef_gen_txg.v
 rtl/lsbf_coef_gen_scale.v
 rtl/lsbf_coef_gen_req.v
 rtl/lsbf_coef_gen.v
+rtl/lsbf_geo_mul.v
+rtl/lsbf_geo_mul_share.v
+rtl/lsbf_geo_round.v
+rtl/lsbf_nav_input.v
+rtl/lsbf_geo_extrap.v
+rtl/lsbf_geo_range.v
+rtl/lsbf_geo_beam.v
+rtl/lsbf_geometry.v
+rtl/lsbf_ho_decide.v
+rtl/lsbf_ho_window.v
+rtl/lsbf_ho_roles.v
+rtl/lsbf_handover.v
+rtl/lsbf_trk_mul.v
+rtl/lsbf_tracker.v
 rtl/lsbf_sequencer.v
 rtl/lsbf_beam_state.v
 rtl/lsbf_axil_slave.v
@@ -40,5 +54,7 @@ rtl/lsbf_regs_elem.v
 rtl/lsbf_regs_coef.v
 rtl/lsbf_irq.v
 rtl/lsbf_regs_adapt.v
+rtl/lsbf_regs_nav.v
+rtl/lsbf_regs_ho.v
 rtl/lsbf_regs.v
 rtl/lsbf_top.v

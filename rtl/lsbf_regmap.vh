@@ -289,7 +289,7 @@
 
 // Adaptive globals after reset
 `define LSBF_TRAIN_SPACING_RESET 32'd8000
-`define LSBF_LOAD_RESET 16'h0080
+`define LSBF_LOAD_RESET 16'h0010
 `define LSBF_Q_THRESH_RESET 16'h1000
 `define LSBF_PEAK_THRESH_RESET 8'h40
 `define LSBF_TX_LEVEL_RESET 16'h4000

@@ -297,6 +297,72 @@ module lsbf_top #(
   wire [`LSBF_CARRIER_W*N_BEAM-1:0] gen_carrier;
   wire [N_BEAM-1:0] resteer_req;
 
+  // Navigation, geometry, handover and tracking
+  wire [31:0] cfg_coast_age;
+  wire [31:0] cfg_max_age;
+  wire [31:0] cfg_sample_rate;
+  wire [7:0] cfg_mast_start;
+  wire mast_load;
+  wire [7:0] mast_load_index;
+  wire [`LSBF_MAST_IDX_W*N_BEAM-1:0] beam_mast;
+  wire [N_BEAM-1:0] beam_mast_valid;
+  wire [`LSBF_MAST_IDX_W*N_BEAM-1:0] ho_beam_mast;
+  wire [N_BEAM-1:0] ho_beam_mast_valid;
+  wire [N_BEAM-1:0] steer_geo;
+  wire geo_valid;
+  wire [N_BEAM-1:0] geo_beam_ok;
+  wire [`LSBF_DIR_W*N_BEAM-1:0] geo_u;
+  wire [`LSBF_DIR_W*N_BEAM-1:0] geo_v;
+  wire [`LSBF_CARRIER_W*N_BEAM-1:0] geo_carrier;
+  wire [`LSBF_TRAIN_SLOT_W*N_BEAM-1:0] geo_slot;
+  wire [`LSBF_RANGE_W*N_BEAM-1:0] geo_range;
+  wire [`LSBF_RANGE_W*N_BEAM-1:0] geo_delay;
+  wire [`LSBF_FREQ_W*N_BEAM-1:0] geo_doppler;
+  wire [`LSBF_RATE_W*N_BEAM-1:0] geo_rate;
+  wire [31:0] geo_pos;
+  wire [31:0] geo_vel;
+  wire [`LSBF_TS_W-1:0] geo_ts;
+  wire [7:0] geo_mast_cur;
+  wire geo_stale;
+  wire geo_alarm;
+  wire geo_held;
+  wire ev_nav_reject;
+  wire ev_nav_stale;
+  wire ev_nav_alarm;
+  wire [`LSBF_HO_CNT_W-1:0] cfg_train_interval;
+  wire [`LSBF_HO_CNT_W-1:0] cfg_defer_limit;
+  wire [`LSBF_HO_STEP_W-1:0] cfg_resteer_step;
+  wire [`LSBF_HO_MARGIN_W-1:0] cfg_margin;
+  wire [N_BEAM-1:0] cfg_trk_en;
+  wire [`LSBF_TRK_ACQ_SHIFT_W-1:0] cfg_acq_shift;
+  wire [`LSBF_TRK_GAIN_W-1:0] cfg_kp;
+  wire [`LSBF_TRK_GAIN_W-1:0] cfg_ki;
+  wire [`LSBF_TRK_GAIN_W-1:0] cfg_kr;
+  wire [`LSBF_TRK_GAIN_W-1:0] cfg_load_offset;
+  wire [`LSBF_TRK_GAIN_W-1:0] cfg_acq_thresh;
+  wire [`LSBF_TRK_GAIN_W-1:0] cfg_exit_thresh;
+  wire ho_init;
+  wire trk_restart;
+  wire init_allowed;
+  wire init_busy;
+  wire [`LSBF_DATA_W-1:0] ho_status;
+  wire [15:0] ho_beam_status;
+  wire [`LSBF_TRK_MODE_W*N_BEAM-1:0] trk_mode;
+  wire ho_treq_valid;
+  wire [1:0] ho_treq_beam;
+  wire [`LSBF_TS_W-1:0] ho_treq_start;
+  wire [`LSBF_TRAIN_SLOT_W-1:0] ho_treq_slot;
+  wire ho_treq_lag_set;
+  wire [`LSBF_LAG_W-1:0] ho_treq_lag;
+  wire [N_BEAM-1:0] ho_resteer_req;
+  wire [N_BEAM-1:0] ho_discard;
+  wire ev_ho_defer;
+  wire ev_ho_done;
+  wire ev_defer_alarm;
+  wire ev_vel_alarm;
+  wire ev_ho_train_skip;
+  wire ev_ho_slot_conflict;
+
   // Transmit path
   wire [1:0] shift_wr_tx_strb;
   wire [`LSBF_TXG_W-1:0] shift_wr_txg_data;
@@ -308,19 +374,16 @@ module lsbf_top #(
   // Collect what the transmit path and the adaptive loop will use
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_later = ^{
-    load_delta,
-    ctrl_auto,
-    beam_auto,
-    req_ready[SRC_N-1:1],
     cfg_load,
     cfg_q_thresh,
     e_ref,
     snap_energy,
     res_valid,
     res_beam,
-    meas_valid,
-    meas_beam,
-    snap_rd_data
+    snap_rd_data,
+    phi_meas2,
+    geo_beam_ok,
+    geo_stale
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -337,58 +400,49 @@ module lsbf_top #(
   assign snap_rd_beam = 2'd0;
   assign snap_rd_row = {`LSBF_SNAP_IDX_W{1'b0}};
 
-  // Take training requests from the manual timer until the scheduler is connected
-  assign treq_valid = man_treq_valid;
-  assign treq_beam = man_treq_beam;
-  assign treq_start = man_treq_start;
-  assign treq_slot = man_treq_slot;
-  assign treq_lag_set = man_treq_lag_set;
-  assign treq_lag = man_treq_lag;
+  // Take training requests from the scheduler in automatic mode
+  assign treq_valid = ctrl_auto ? ho_treq_valid : man_treq_valid;
+  assign treq_beam = ctrl_auto ? ho_treq_beam : man_treq_beam;
+  assign treq_start = ctrl_auto ? ho_treq_start : man_treq_start;
+  assign treq_slot = ctrl_auto ? ho_treq_slot : man_treq_slot;
+  assign treq_lag_set = ctrl_auto ? ho_treq_lag_set : man_treq_lag_set;
+  assign treq_lag = ctrl_auto ? ho_treq_lag : man_treq_lag;
+  assign resteer_req = resteer_sw | ho_resteer_req;
 
-  // Steer from the registers until the geometry predictor is connected
-  assign gen_dir_u = cfg_dir_u;
-  assign gen_dir_v = cfg_dir_v;
-  assign gen_carrier = cfg_carrier;
-  assign resteer_req = resteer_sw;
-
-  // Refuse accesses to windows of units not yet built
-  localparam [NW-1:0] WIN_STUB = (1 << `LSBF_WIN_NAV) | (1 << `LSBF_WIN_HO) | (1 << `LSBF_WIN_MST);
-  reg [NW-1:0] win_stub_ack_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) win_stub_ack_reg <= {NW{1'b0}};
-    else win_stub_ack_reg <= win_req & ~win_stub_ack_reg & WIN_STUB;
-  end
-
-  genvar stub;
+  // Pick each beam's mast and steering source
+  genvar pick;
   generate
-    for (stub = 0; stub < NW; stub = stub + 1) begin : g_win_stub
-      if (WIN_STUB[stub]) begin : g_stub
-        assign win_ack[stub] = win_stub_ack_reg[stub];
-        assign win_rdata[stub*`LSBF_DATA_W+:`LSBF_DATA_W] = {`LSBF_DATA_W{1'b0}};
-        assign win_err[stub] = 1'b1;
-      end
+    for (pick = 0; pick < N_BEAM; pick = pick + 1) begin : g_pick
+      wire auto_mast = ctrl_auto && ho_beam_mast_valid[pick];
+      localparam MW = `LSBF_MAST_IDX_W;
+      localparam DW = `LSBF_DIR_W;
+      localparam CW = `LSBF_CARRIER_W;
+
+      assign beam_mast[pick*MW+:MW] = auto_mast ? ho_beam_mast[pick*MW+:MW] : mast_idx[pick*MW+:MW];
+      assign beam_mast_valid[pick] = !ctrl_auto || ho_beam_mast_valid[pick];
+      assign steer_geo[pick] = beam_auto[pick] || auto_mast;
+      assign gen_dir_u[pick*DW+:DW] = steer_geo[pick] ? geo_u[pick*DW+:DW] : cfg_dir_u[pick*DW+:DW];
+      assign gen_dir_v[pick*DW+:DW] = steer_geo[pick] ? geo_v[pick*DW+:DW] : cfg_dir_v[pick*DW+:DW];
+      assign gen_carrier[pick*CW+:CW] = steer_geo[pick] ? geo_carrier[pick*CW+:CW] :
+          cfg_carrier[pick*CW+:CW];
     end
   endgenerate
-
-  // Hold the ports of units not yet built idle
-  assign s_nav_tready = 1'b0;
 
   // Gather interrupt events
   assign hw_events = {
     swap_done,  // SWAP_DONE
-    1'b0,  // VEL_ALARM
-    1'b0,  // DEFER_ALARM
+    ev_vel_alarm,  // VEL_ALARM
+    ev_defer_alarm,  // DEFER_ALARM
     ev_weights_ready,  // WEIGHTS_READY
-    1'b0,  // HO_DONE
-    1'b0,  // NAV_REJECT
-    1'b0,  // HO_DEFER
-    1'b0,  // NAV_ALARM
-    1'b0,  // NAV_STALE
+    ev_ho_done,  // HO_DONE
+    ev_nav_reject,  // NAV_REJECT
+    ev_ho_defer,  // HO_DEFER
+    ev_nav_alarm,  // NAV_ALARM
+    ev_nav_stale,  // NAV_STALE
     ev_fallback,  // FALLBACK
     ev_weak,  // WEAK_TRAIN
-    ev_slot_conflict,  // SLOT_CONFLICT
-    ev_train_skip,  // TRAIN_SKIP
+    ev_slot_conflict | ev_ho_slot_conflict,  // SLOT_CONFLICT
+    ev_train_skip | ev_ho_train_skip,  // TRAIN_SKIP
     ev_tx_underflow,  // TX_UNDERFLOW
     ingest_sat_event | out_sat_event,  // RX_SAT
     load_done,  // TS_LOADED
@@ -400,13 +454,13 @@ module lsbf_top #(
   };
 
   // Route command sources: software now, scheduler and tracker later
-  assign req_valid = {2'b00, sw_req_valid};
-  assign req_kind = {{2 * `LSBF_KIND_W{1'b0}}, sw_req_kind};
-  assign req_beam = {4'b0000, sw_req_beam};
-  assign req_imm = {2'b00, sw_req_imm};
-  assign req_ts = {{2 * `LSBF_TS_W{1'b0}}, sw_req_ts};
-  assign req_arg0 = {{2 * `LSBF_DATA_W{1'b0}}, sw_req_arg0};
-  assign req_arg1 = {{2 * `LSBF_DATA_W{1'b0}}, sw_req_arg1};
+  assign req_valid[`LSBF_SRC_SW] = sw_req_valid;
+  assign req_kind[`LSBF_SRC_SW*`LSBF_KIND_W+:`LSBF_KIND_W] = sw_req_kind;
+  assign req_beam[`LSBF_SRC_SW*2+:2] = sw_req_beam;
+  assign req_imm[`LSBF_SRC_SW] = sw_req_imm;
+  assign req_ts[`LSBF_SRC_SW*`LSBF_TS_W+:`LSBF_TS_W] = sw_req_ts;
+  assign req_arg0[`LSBF_SRC_SW*`LSBF_DATA_W+:`LSBF_DATA_W] = sw_req_arg0;
+  assign req_arg1[`LSBF_SRC_SW*`LSBF_DATA_W+:`LSBF_DATA_W] = sw_req_arg1;
 
   lsbf_timebase u_timebase (
       .clk           (clk),
@@ -672,7 +726,7 @@ module lsbf_top #(
       .sw_discard    (sw_discard),
       .sw_ctrl_err   (sw_ctrl_err),
       .gen_ready     (gen_ready),
-      .ho_discard    ({N_BEAM{1'b0}}),
+      .ho_discard    (ho_discard),
       .swap_queued   (swap_queued),
       .swap_cancel   (swap_cancel),
       .apply_swap    (apply_swap),
@@ -821,7 +875,7 @@ module lsbf_top #(
       .in_data      (r_data),
       .in_sat       (r_sat),
       .beam_map     (beam_map),
-      .mast_idx     (mast_idx),
+      .mast_idx     (beam_mast),
       .cnt_clr      (cnt_clr),
       .m_beam_tvalid(m_beam_tvalid),
       .m_beam_tdata (m_beam_tdata),
@@ -869,7 +923,7 @@ module lsbf_top #(
       .frame_boundary  (frame_boundary),
       .frame_last      (frame_last),
       .treq_valid      (man_treq_valid),
-      .treq_ready      (treq_ready),
+      .treq_ready      (treq_ready && !ctrl_auto),
       .treq_beam       (man_treq_beam),
       .treq_start      (man_treq_start),
       .treq_slot       (man_treq_slot),
@@ -985,6 +1039,229 @@ module lsbf_top #(
       .gen_busy        (gen_busy),
       .ev_weights_ready(ev_weights_ready),
       .lag_taps        (lag_taps)
+  );
+
+  lsbf_regs_nav #(
+      .N_MAST(N_MAST)
+  ) u_regs_nav (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .win_req        (win_req[`LSBF_WIN_NAV]),
+      .win_we         (win_we),
+      .win_addr       (win_addr),
+      .win_wdata      (win_wdata),
+      .win_wmask      (win_wmask),
+      .win_ack        (win_ack[`LSBF_WIN_NAV]),
+      .win_rdata      (win_rdata[`LSBF_WIN_NAV*`LSBF_DATA_W+:`LSBF_DATA_W]),
+      .win_err        (win_err[`LSBF_WIN_NAV]),
+      .cnt_clr        (cnt_clr),
+      .cfg_coast_age  (cfg_coast_age),
+      .cfg_max_age    (cfg_max_age),
+      .cfg_sample_rate(cfg_sample_rate),
+      .cfg_mast_start (cfg_mast_start),
+      .mast_load      (mast_load),
+      .mast_load_index(mast_load_index),
+      .geo_mast_cur   (geo_mast_cur),
+      .geo_stale      (geo_stale),
+      .geo_alarm      (geo_alarm),
+      .geo_held       (geo_held),
+      .ev_nav_reject  (ev_nav_reject),
+      .geo_pos        (geo_pos),
+      .geo_vel        (geo_vel),
+      .geo_ts         (geo_ts)
+  );
+
+  lsbf_geometry #(
+      .N_BEAM(N_BEAM),
+      .N_MAST(N_MAST)
+  ) u_geometry (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl_rst        (ctl_rst),
+      .ts_now         (ts_now),
+      .s_nav_tvalid   (s_nav_tvalid),
+      .s_nav_tready   (s_nav_tready),
+      .s_nav_tdata    (s_nav_tdata),
+      .cfg_coast_age  (cfg_coast_age),
+      .cfg_max_age    (cfg_max_age),
+      .cfg_sample_rate(cfg_sample_rate),
+      .cfg_fs_ref     (cfg_fs_ref),
+      .cfg_mast_start (cfg_mast_start),
+      .mast_load      (mast_load),
+      .mast_load_index(mast_load_index),
+      .beam_mast      (beam_mast),
+      .beam_mast_valid(beam_mast_valid),
+      .win_req        (win_req[`LSBF_WIN_MST]),
+      .win_we         (win_we),
+      .win_addr       (win_addr),
+      .win_wdata      (win_wdata),
+      .win_wmask      (win_wmask),
+      .win_ack        (win_ack[`LSBF_WIN_MST]),
+      .win_rdata      (win_rdata[`LSBF_WIN_MST*`LSBF_DATA_W+:`LSBF_DATA_W]),
+      .win_err        (win_err[`LSBF_WIN_MST]),
+      .geo_valid      (geo_valid),
+      .geo_beam_ok    (geo_beam_ok),
+      .geo_u          (geo_u),
+      .geo_v          (geo_v),
+      .geo_carrier    (geo_carrier),
+      .geo_slot       (geo_slot),
+      .geo_range      (geo_range),
+      .geo_delay      (geo_delay),
+      .geo_doppler    (geo_doppler),
+      .geo_rate       (geo_rate),
+      .geo_pos        (geo_pos),
+      .geo_vel        (geo_vel),
+      .geo_ts         (geo_ts),
+      .geo_mast_cur   (geo_mast_cur),
+      .geo_stale      (geo_stale),
+      .geo_alarm      (geo_alarm),
+      .geo_held       (geo_held),
+      .ev_nav_reject  (ev_nav_reject),
+      .ev_nav_stale   (ev_nav_stale),
+      .ev_nav_alarm   (ev_nav_alarm)
+  );
+
+  lsbf_regs_ho #(
+      .N_BEAM(N_BEAM)
+  ) u_regs_ho (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .win_req           (win_req[`LSBF_WIN_HO]),
+      .win_we            (win_we),
+      .win_addr          (win_addr),
+      .win_wdata         (win_wdata),
+      .win_wmask         (win_wmask),
+      .win_ack           (win_ack[`LSBF_WIN_HO]),
+      .win_rdata         (win_rdata[`LSBF_WIN_HO*`LSBF_DATA_W+:`LSBF_DATA_W]),
+      .win_err           (win_err[`LSBF_WIN_HO]),
+      .cfg_train_interval(cfg_train_interval),
+      .cfg_defer_limit   (cfg_defer_limit),
+      .cfg_resteer_step  (cfg_resteer_step),
+      .cfg_trk_en        (cfg_trk_en),
+      .cfg_acq_shift     (cfg_acq_shift),
+      .cfg_margin        (cfg_margin),
+      .cfg_kp            (cfg_kp),
+      .cfg_ki            (cfg_ki),
+      .cfg_kr            (cfg_kr),
+      .cfg_load_offset   (cfg_load_offset),
+      .cfg_acq_thresh    (cfg_acq_thresh),
+      .cfg_exit_thresh   (cfg_exit_thresh),
+      .ho_init           (ho_init),
+      .trk_restart       (trk_restart),
+      .init_allowed      (init_allowed),
+      .init_busy         (init_busy),
+      .ho_status         (ho_status),
+      .ho_beam_status    (ho_beam_status),
+      .trk_mode          (trk_mode)
+  );
+
+  lsbf_handover #(
+      .N_BEAM(N_BEAM),
+      .N_MAST(N_MAST)
+  ) u_handover (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctl_rst            (ctl_rst),
+      .ctrl_auto          (ctrl_auto),
+      .ho_init            (ho_init),
+      .init_allowed       (init_allowed),
+      .init_busy          (init_busy),
+      .cfg_train_interval (cfg_train_interval),
+      .cfg_defer_limit    (cfg_defer_limit),
+      .cfg_resteer_step   (cfg_resteer_step),
+      .cfg_margin         (cfg_margin),
+      .cfg_frame_len      (cfg_frame_len),
+      .cfg_train_offset   (cfg_train_offset),
+      .ts_now             (ts_now),
+      .load_pending       (load_pending),
+      .load_done          (load_done),
+      .frame_boundary     (frame_boundary),
+      .frame_last         (frame_last),
+      .frame_next         (frame_next),
+      .geo_valid          (geo_valid),
+      .geo_u              (geo_u),
+      .geo_v              (geo_v),
+      .geo_range          (geo_range),
+      .geo_delay          (geo_delay),
+      .geo_slot           (geo_slot),
+      .geo_vel            (geo_vel),
+      .geo_mast_cur       (geo_mast_cur),
+      .geo_alarm          (geo_alarm),
+      .shadow_state       (shadow_state),
+      .train_busy         (train_busy),
+      .req_valid          (req_valid[`LSBF_SRC_HO]),
+      .req_ready          (req_ready[`LSBF_SRC_HO]),
+      .req_kind           (req_kind[`LSBF_SRC_HO*`LSBF_KIND_W+:`LSBF_KIND_W]),
+      .req_beam           (req_beam[`LSBF_SRC_HO*2+:2]),
+      .req_imm            (req_imm[`LSBF_SRC_HO]),
+      .req_ts             (req_ts[`LSBF_SRC_HO*`LSBF_TS_W+:`LSBF_TS_W]),
+      .req_arg0           (req_arg0[`LSBF_SRC_HO*`LSBF_DATA_W+:`LSBF_DATA_W]),
+      .req_arg1           (req_arg1[`LSBF_SRC_HO*`LSBF_DATA_W+:`LSBF_DATA_W]),
+      .rsp_valid          (rsp_valid),
+      .rsp_src            (rsp_src),
+      .rsp_refused        (rsp_refused),
+      .treq_valid         (ho_treq_valid),
+      .treq_ready         (treq_ready && ctrl_auto),
+      .treq_beam          (ho_treq_beam),
+      .treq_start         (ho_treq_start),
+      .treq_slot          (ho_treq_slot),
+      .treq_lag_set       (ho_treq_lag_set),
+      .treq_lag           (ho_treq_lag),
+      .resteer_req        (ho_resteer_req),
+      .ho_discard         (ho_discard),
+      .beam_mast          (ho_beam_mast),
+      .beam_mast_valid    (ho_beam_mast_valid),
+      .ho_status          (ho_status),
+      .ho_beam_status     (ho_beam_status),
+      .ev_ho_defer        (ev_ho_defer),
+      .ev_ho_done         (ev_ho_done),
+      .ev_defer_alarm     (ev_defer_alarm),
+      .ev_vel_alarm       (ev_vel_alarm),
+      .ev_ho_train_skip   (ev_ho_train_skip),
+      .ev_ho_slot_conflict(ev_ho_slot_conflict)
+  );
+
+  lsbf_tracker #(
+      .N_BEAM(N_BEAM)
+  ) u_tracker (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl_rst        (ctl_rst),
+      .ctrl_auto      (ctrl_auto),
+      .cfg_trk_en     (cfg_trk_en),
+      .cfg_acq_shift  (cfg_acq_shift),
+      .cfg_kp         (cfg_kp),
+      .cfg_ki         (cfg_ki),
+      .cfg_kr         (cfg_kr),
+      .cfg_load_offset(cfg_load_offset),
+      .cfg_acq_thresh (cfg_acq_thresh),
+      .cfg_exit_thresh(cfg_exit_thresh),
+      .trk_restart    (trk_restart),
+      .ts_now         (ts_now),
+      .load_pending   (load_pending),
+      .load_done      (load_done),
+      .load_delta     (load_delta),
+      .meas_valid     (meas_valid),
+      .meas_beam      (meas_beam),
+      .phi_meas1      (phi_meas1),
+      .resid_freq     (resid_freq),
+      .peak_detect    (peak_detect),
+      .geo_valid      (geo_valid),
+      .geo_doppler    (geo_doppler),
+      .geo_rate       (geo_rate),
+      .beam_mast      (ho_beam_mast),
+      .beam_mast_valid(ho_beam_mast_valid),
+      .req_valid      (req_valid[`LSBF_SRC_TRK]),
+      .req_ready      (req_ready[`LSBF_SRC_TRK]),
+      .req_kind       (req_kind[`LSBF_SRC_TRK*`LSBF_KIND_W+:`LSBF_KIND_W]),
+      .req_beam       (req_beam[`LSBF_SRC_TRK*2+:2]),
+      .req_imm        (req_imm[`LSBF_SRC_TRK]),
+      .req_ts         (req_ts[`LSBF_SRC_TRK*`LSBF_TS_W+:`LSBF_TS_W]),
+      .req_arg0       (req_arg0[`LSBF_SRC_TRK*`LSBF_DATA_W+:`LSBF_DATA_W]),
+      .req_arg1       (req_arg1[`LSBF_SRC_TRK*`LSBF_DATA_W+:`LSBF_DATA_W]),
+      .rsp_valid      (rsp_valid),
+      .rsp_src        (rsp_src),
+      .trk_mode       (trk_mode)
   );
 
 endmodule
