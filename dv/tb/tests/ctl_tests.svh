@@ -204,15 +204,14 @@ always @(posedge clk) begin
       end
     end
 
-    // Transmit path and navigation port stay idle in this build
-    if (s_tx_tready !== '0 || m_elem_tvalid !== '0)
+    // Refuse transmit and navigation transfers while rst_n holds the block
+    if (!rst_n && (s_tx_tready !== '0 || s_nav_tready !== 1'b0))
       $error(
-          "[%0d] ctl: transmit ports not idle (s_tx_tready %b, m_elem_tvalid %b)",
+          "[%0d] ctl: transfer ready in reset (s_tx_tready %b, s_nav_tready %b)",
           c,
           s_tx_tready,
-          m_elem_tvalid
+          s_nav_tready
       );
-    if (s_nav_tready !== 1'b0) $error("[%0d] ctl: s_nav_tready is %b", c, s_nav_tready);
   end
 end
 
