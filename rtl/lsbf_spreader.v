@@ -34,7 +34,6 @@ module lsbf_spreader #(
   localparam U_LINE_W = U_CPLX_W * N_BEAM;
   localparam ELEM_TERMS = N_BEAM * N_TAP;
 
-  genvar tap;
   genvar beam;
   genvar elem;
 
@@ -72,36 +71,6 @@ module lsbf_spreader #(
       .u_data (u_data)
   );
 
-  // Delay the beams along the tap line, tap k holding u[n-k]
-  // Samples not taken enter as zeros, so the line needs no clear.
-  wire [U_LINE_W*N_TAP-1:0] tap_data;
-
-  assign tap_data[U_LINE_W-1:0] = u_data;
-
-  generate
-    for (tap = 1; tap < N_TAP; tap = tap + 1) begin : g_tap
-      reg [U_LINE_W-1:0] line_reg;
-
-      always @(posedge clk) begin
-        line_reg <= tap_data[(tap-1)*U_LINE_W+:U_LINE_W];
-      end
-
-      assign tap_data[tap*U_LINE_W+:U_LINE_W] = line_reg;
-    end
-  endgenerate
-
-  // Regroup the taps per beam, term b*N_TAP+k
-  wire [U_CPLX_W*ELEM_TERMS-1:0] u_taps;
-
-  generate
-    for (beam = 0; beam < N_BEAM; beam = beam + 1) begin : g_regroup
-      for (tap = 0; tap < N_TAP; tap = tap + 1) begin : g_tap
-        assign u_taps[(beam*N_TAP+tap)*U_CPLX_W+:U_CPLX_W] =
-            tap_data[(tap*N_BEAM+beam)*U_CPLX_W+:U_CPLX_W];
-      end
-    end
-  endgenerate
-
   // Spread onto every element
   generate
     for (elem = 0; elem < N_ELEM; elem = elem + 1) begin : g_elem
@@ -118,7 +87,7 @@ module lsbf_spreader #(
           .N_TAP (N_TAP)
       ) u_element (
           .clk     (clk),
-          .u_taps  (u_taps),
+          .u_data  (u_data),
           .coef    (elem_coef),
           .gain    (tx_gain),
           .cal_i   (cfg_txcal_i[elem*CAL_W+:CAL_W]),

@@ -7,7 +7,7 @@ module lsbf_tx_element #(
     parameter N_TAP  = 3
 ) (
     input  wire                                      clk,
-    input  wire [`LSBF_TX_U_CPLX_W*N_BEAM*N_TAP-1:0] u_taps,
+    input  wire [      `LSBF_TX_U_CPLX_W*N_BEAM-1:0] u_data,
     input  wire [`LSBF_COEF_CPLX_W*N_BEAM*N_TAP-1:0] coef,
     input  wire [            `LSBF_TXG_W*N_BEAM-1:0] gain,
     input  wire [                  `LSBF_GAIN_W-1:0] cal_i,
@@ -44,6 +44,35 @@ module lsbf_tx_element #(
   genvar beam;
   genvar tap;
   genvar part;
+
+  // Delay the beams along this element's own tap line, tap k holding u[n-k]
+  // Samples not taken enter as zeros, so the line needs no clear.
+  localparam U_LINE_W = U_CPLX_W * N_BEAM;
+
+  reg [U_LINE_W*N_TAP-1:0] tap_reg;
+  wire [U_CPLX_W*N_BEAM*N_TAP-1:0] u_taps;
+
+  generate
+    if (N_TAP == 1) begin : g_single
+      always @(posedge clk) begin
+        tap_reg <= u_data;
+      end
+    end else begin : g_line
+      always @(posedge clk) begin
+        tap_reg <= {tap_reg[U_LINE_W*(N_TAP-1)-1:0], u_data};
+      end
+    end
+  endgenerate
+
+  // Regroup the taps per beam, term b*N_TAP+k
+  generate
+    for (beam = 0; beam < N_BEAM; beam = beam + 1) begin : g_regroup
+      for (tap = 0; tap < N_TAP; tap = tap + 1) begin : g_tap
+        assign u_taps[(beam*N_TAP+tap)*U_CPLX_W+:U_CPLX_W] =
+            tap_reg[(tap*N_BEAM+beam)*U_CPLX_W+:U_CPLX_W];
+      end
+    end
+  endgenerate
 
   // Multiply every beam tap by its coefficient, term b*N_TAP+k
   wire [PRODUCT_W*N_BEAM*N_TAP-1:0] product_re;

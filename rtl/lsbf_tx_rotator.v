@@ -49,8 +49,8 @@ module lsbf_tx_rotator #(
       reg  [SINCOS_W-1:0] sin_reg;
       wire [  PROD_W-1:0] prod_i;
       wire [  PROD_W-1:0] prod_q;
-      reg  [     U_W-1:0] u_i_reg;
-      reg  [     U_W-1:0] u_q_reg;
+      wire [     U_W-1:0] u_i;
+      wire [     U_W-1:0] u_q;
 
       // Register the operands, negating sin for the conjugate rotation
       // The sine never reaches -2^17, so its negation fits.
@@ -77,12 +77,11 @@ module lsbf_tx_rotator #(
       );
 
       // Round half up, the result always fits
-      always @(posedge clk) begin
-        u_i_reg <= prod_i[PROD_W-1:SHIFT] + {{(U_W - 1) {1'b0}}, prod_i[SHIFT-1]};
-        u_q_reg <= prod_q[PROD_W-1:SHIFT] + {{(U_W - 1) {1'b0}}, prod_q[SHIFT-1]};
-      end
+      // Each element registers its own copy, so the sum fans out here once.
+      assign u_i = prod_i[PROD_W-1:SHIFT] + {{(U_W - 1) {1'b0}}, prod_i[SHIFT-1]};
+      assign u_q = prod_q[PROD_W-1:SHIFT] + {{(U_W - 1) {1'b0}}, prod_q[SHIFT-1]};
 
-      assign u_data[b*U_CPLX_W+:U_CPLX_W] = {u_q_reg, u_i_reg};
+      assign u_data[b*U_CPLX_W+:U_CPLX_W] = {u_q, u_i};
     end
   endgenerate
 

@@ -20,6 +20,18 @@ module lsbf_spreader_sva #(
   localparam int LAT = `LSBF_LAT_TX;
   localparam int CLEAR_MAX = LAT + 1;
 
+  // Check the stage positions against the structure they describe
+  initial begin
+    assert (LAT <= 48)
+    else $error("transmit latency %0d over the limit of 48", LAT);
+    assert (`LSBF_POS_TX_ROT + `LSBF_TX_ROT_LAG == `LSBF_POS_ROT)
+    else $error("rotation lag does not match the receive sin and cos position");
+    assert (`LSBF_POS_TX_GAIN == `LSBF_POS_TX_COEF + 5)
+    else $error("gain position is not five stages after the coefficients");
+    assert (`LSBF_TXG_MANT_W == 8)
+    else $error("the gain compressor is built for an 8-bit mantissa");
+  end
+
   // Count cycles since the last reset or transmit reset
   int unsigned clear_age;
 
@@ -30,8 +42,7 @@ module lsbf_spreader_sva #(
 
   // Check the ready rule on every port
   a_ready_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_tx_tready == {N_BEAM{tx_en && !tx_rst}})
+  assert property (@(posedge clk) disable iff (!rst_n) s_tx_tready == {N_BEAM{tx_en && !tx_rst}})
   else $error("s_tx_tready %b breaks the enable and reset rule", s_tx_tready);
 
   a_ready_known :
@@ -53,8 +64,7 @@ module lsbf_spreader_sva #(
   else $error("m_elem_tvalid set within %0d cycles of a transmit reset", LAT);
 
   a_valid_together :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_elem_tvalid == {N_ELEM{m_elem_tvalid[0]}})
+  assert property (@(posedge clk) disable iff (!rst_n) m_elem_tvalid == {N_ELEM{m_elem_tvalid[0]}})
   else $error("element ports disagree on valid: %b", m_elem_tvalid);
 
   a_data_known :
@@ -65,8 +75,11 @@ module lsbf_spreader_sva #(
 
   // Check that an underflow needs a cycle that took samples with a gap
   a_underflow_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ev_tx_underflow |-> $past(s_tx_tready[0]) && !$past(&s_tx_tvalid))
+  assert property (@(posedge clk) disable iff (!rst_n) ev_tx_underflow |-> $past(
+      s_tx_tready[0]
+  ) && !$past(
+      &s_tx_tvalid
+  ))
   else $error("underflow without a missing sample in the previous cycle");
 
 endmodule

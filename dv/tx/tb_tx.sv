@@ -69,6 +69,7 @@ module tb_tx #(
   // Intended bank contents, [bank][beam][elem][tap] as {Q, I}
   logic  [                                     35:0] coef_want         [2][N_BEAM] [N_ELEM][N_TAP];
   logic  [                                     12:0] gain_want         [2][N_BEAM];
+  logic  [                                      4:0] shift_want        [2][N_BEAM];
   int                                                log_fd;
   int                                                cycle;
   int                                                map_hold;
@@ -236,6 +237,22 @@ module tb_tx #(
     gen_txg_data = '0;
   endtask
 
+  // Compare the shift and gain readback with the expected values
+  task automatic check_readback(input string when, input bit at_reset);
+    for (int b = 0; b < N_BEAM; b++) begin
+      for (int n = 0; n < 2; n++) begin
+        logic [12:0] gain_seen = txg_regs[(2*b+n)*TXG_W+:TXG_W];
+        logic [ 4:0] shift_seen = shift_regs[(2*b+n)*5+:5];
+        logic [12:0] gain_exp = at_reset ? 13'h1007 : gain_want[n][b];
+        logic [ 4:0] shift_exp = at_reset ? 5'd0 : shift_want[n][b];
+        if (gain_seen !== gain_exp || shift_seen !== shift_exp) begin
+          $error("tx bench: %s beam %0d bank %0d gain %h shift %0d, expected %h and %0d", when, b,
+                 n, gain_seen, shift_seen, gain_exp, shift_exp);
+        end
+      end
+    end
+  endtask
+
   // Load bank 1 through the generator port while bank 0 is master
   task automatic load_by_generator();
     for (int b = 0; b < N_BEAM; b++) begin
@@ -252,7 +269,7 @@ module tb_tx #(
       @(negedge clk);
       gen_wr_en = 1'b0;
       gen_shift_wr_en = 1'b1;
-      gen_shift_data = 5'($urandom);
+      gen_shift_data = shift_want[1][b];
       gen_txg_data = gain_want[1][b];
       @(negedge clk);
       gen_shift_wr_en = 1'b0;
@@ -292,7 +309,7 @@ module tb_tx #(
       // Write the gain fields together or one at a time
       shift_wr_bank = 1'b0;
       shift_wr_beam = 2'(b);
-      shift_wr_data = 5'($urandom);
+      shift_wr_data = shift_want[0][b];
       shift_wr_en = 1'b1;
       shift_wr_txg_data = gain_want[0][b];
       if ($urandom_range(0, 1) == 0) begin
@@ -333,7 +350,8 @@ module tb_tx #(
     scale = 25 + $clog2(N_TAP * N_BEAM) / 2;
     for (int n = 0; n < 2; n++) begin
       for (int b = 0; b < N_BEAM; b++) begin
-        gain_want[n][b] = random_gain();
+        gain_want[n][b]  = random_gain();
+        shift_want[n][b] = 5'($urandom);
 
         // Keep an unscaled beam's coefficients and mantissa tiny
         if (gain_want[n][b][4:0] == 5'd0) begin
@@ -384,6 +402,7 @@ module tb_tx #(
     rst_n = 1'b1;
     repeat (RST_LEN) @(negedge clk);
     tx_rst = 1'b0;
+    check_readback("after reset", 1'b1);
 
     $display("tx bench: loading bank 1 through the generator port");
     load_by_generator();
@@ -392,6 +411,7 @@ module tb_tx #(
     $display("tx bench: loading bank 0 through the register port");
     load_by_registers();
     repeat (SETTLE) @(negedge clk);
+    check_readback("after loading", 1'b0);
 
     // Run random traffic with swaps, map changes, gaps and resets
     $display("tx bench: %0d cycles of traffic", CYCLES);
