@@ -450,8 +450,9 @@ def check_predictions(model, geos, reset_cycles, unit_reset_cycles, result):
         info = pending[position]
         position += 1
         latencies.add(cycle - info["cycle"])
-        lo = bisect.bisect_left(reset_cycles, previous_geo + 1)
-        if lo < len(reset_cycles) and reset_cycles[lo] <= cycle:
+        # A reset clears the outputs from the cycle after it
+        lo = bisect.bisect_left(reset_cycles, max(previous_geo, 0))
+        if lo < len(reset_cycles) and reset_cycles[lo] < cycle:
             state = [[0] * 9 for _ in range(n_beam)]
         previous_geo = cycle
         check_one(info, fields, state, result)

@@ -549,6 +549,10 @@ module tb_geo #(
     idle(16);
     @(negedge clk);
     ctl_rst = 1'b0;
+
+    // Judge stamps beyond now as unsigned while no record is held
+    send_record(64'hFFFF_FFFF_FFFF_FF00, 1110.5, 80.0, 0.0);
+    send_record(now_val + 64'h8000_0000_0000_0000, 1110.6, 80.0, 0.0);
     send_record(now_val, 1111.0, 80.0, 0.0);
     last_stamp = now_val;
     idle(1000);
