@@ -16,7 +16,8 @@ LINT_small = -GN_ELEM=4 -GN_BEAM=1 -GN_TAP=1 -GN_MAST=16
 LINT_large = -GN_ELEM=32 -GN_BEAM=4 -GN_TAP=5 -GN_MAST=256
 LINT_BUILDS = default small large
 
-.PHONY: all lint test elab synth model-test mutants clean mutants-ci formal $(addprefix lint-,$(LINT_BUILDS))
+.PHONY: all lint test elab synth model-test units sinr sinr-full mutants clean mutants-ci formal \
+	$(addprefix lint-,$(LINT_BUILDS))
 
 all: lint test elab
 
@@ -32,7 +33,32 @@ $(addprefix lint-,$(LINT_BUILDS)): lint-%:
 model-test:
 	$(PYTHON) -m pytest -q dv/model
 
-test: model-test
+rinit_of = $(subst MODULE,$(1),$(SIM_RINIT_UNIT))
+
+# Unit testbenches of the hardest units
+units:
+	$(PYTHON) dv/solver/run_solver.py --sim "$(SIM_RUN)" --build $(BUILD)/solver recip
+	$(PYTHON) dv/solver/run_solver.py --sim "$(SIM_RUN)" --build $(BUILD)/solver tests
+	$(PYTHON) dv/corr/run_corr.py --sim "$(SIM_RUN)" --build $(BUILD)/corr
+	$(PYTHON) dv/gen/run_gen.py --sim "$(SIM_RUN)" --rinit "$(call rinit_of,lsbf_coef_gen)" \
+	  --build $(BUILD)/gen --jobs $(JOBS)
+	$(PYTHON) dv/tx/run_tx.py --sim "$(SIM_RUN)" --rinit "$(call rinit_of,lsbf_spreader)" \
+	  --build $(BUILD)/tx
+	$(PYTHON) dv/geo/run_geo.py --sim "$(SIM_RUN)" --rinit "$(call rinit_of,lsbf_geometry)" \
+	  --build $(BUILD)/geo --jobs $(JOBS)
+	$(PYTHON) dv/ho/run_bench.py --sim "$(SIM_RUN)" --rinit "$(call rinit_of,{module})" \
+	  --build $(BUILD)/ho --jobs $(JOBS) --list dv/ho/ho.list --list dv/trk/trk.list
+
+# Output SINR against a float64 MVDR: a fixed subset in CI, all 200 scenarios outside it
+SINR_COUNT ?= 24
+
+sinr:
+	$(PYTHON) dv/solver/scenarios.py --sim "$(SIM_RUN)" --build $(BUILD)/sinr --count $(SINR_COUNT)
+
+sinr-full:
+	$(PYTHON) dv/solver/scenarios.py --sim "$(SIM_RUN)" --build $(BUILD)/sinr-full
+
+test: model-test units sinr
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/tests \
 	  --sim "$(SIM_RUN)" --rinit "$(SIM_RINIT)" --rtl $(SIM_LIST) --tb $(TB_LIST) $(TESTS)
 

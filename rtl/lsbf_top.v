@@ -373,32 +373,8 @@ module lsbf_top #(
 
   // Collect what the transmit path and the adaptive loop will use
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_later = ^{
-    cfg_load,
-    cfg_q_thresh,
-    e_ref,
-    snap_energy,
-    res_valid,
-    res_beam,
-    snap_rd_data,
-    phi_meas2,
-    geo_beam_ok,
-    geo_stale
-  };
+  wire unused_later = ^{phi_meas2, geo_beam_ok, geo_stale};
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Hold the solver's outputs at rest until it is connected
-  assign w_exp = {`LSBF_EXP_W * N_BEAM{1'b0}};
-  assign w_flat = {`LSBF_MANT_CPLX_W * N_BEAM * N_ELEM{1'b0}};
-  assign sol_valid = 1'b0;
-  assign sol_beam = 2'd0;
-  assign sol_fallback = 1'b0;
-  assign sol_weak = 1'b0;
-  assign ev_weak = 1'b0;
-  assign ev_fallback = 1'b0;
-  assign snap_rd_en = 1'b0;
-  assign snap_rd_beam = 2'd0;
-  assign snap_rd_row = {`LSBF_SNAP_IDX_W{1'b0}};
 
   // Take training requests from the scheduler in automatic mode
   assign treq_valid = ctrl_auto ? ho_treq_valid : man_treq_valid;
@@ -938,6 +914,7 @@ module lsbf_top #(
   ) u_correlator (
       .clk              (clk),
       .rst_n            (rst_n),
+      .load_pending     (load_pending),
       .ctl_rst          (ctl_rst),
       .treq_valid       (treq_valid),
       .treq_ready       (treq_ready),
@@ -1262,6 +1239,35 @@ module lsbf_top #(
       .rsp_valid      (rsp_valid),
       .rsp_src        (rsp_src),
       .trk_mode       (trk_mode)
+  );
+
+  lsbf_solver #(
+      .N_ELEM(N_ELEM),
+      .N_BEAM(N_BEAM)
+  ) u_solver (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctl_rst     (ctl_rst),
+      .cfg_load    (cfg_load),
+      .cfg_q_thresh(cfg_q_thresh),
+      .res_valid   (res_valid),
+      .res_beam    (res_beam),
+      .h_flat      (h_flat),
+      .h_exp       (h_exp),
+      .e_ref       (e_ref),
+      .snap_energy (snap_energy),
+      .snap_rd_en  (snap_rd_en),
+      .snap_rd_beam(snap_rd_beam),
+      .snap_rd_row (snap_rd_row),
+      .snap_rd_data(snap_rd_data),
+      .sol_valid   (sol_valid),
+      .sol_beam    (sol_beam),
+      .sol_fallback(sol_fallback),
+      .sol_weak    (sol_weak),
+      .w_flat      (w_flat),
+      .w_exp       (w_exp),
+      .ev_weak     (ev_weak),
+      .ev_fallback (ev_fallback)
   );
 
 endmodule
