@@ -4,6 +4,8 @@
 SIM_RUN ?= poppy sim
 # Random start state of the design's registers, SEED substituted by the runner
 SIM_RINIT ?= --two-state=random:{seed} --two-state-module lsbf_top
+# The same for a unit bench, MODULE substituted by the make target
+SIM_RINIT_UNIT ?= --two-state=random:{seed} --two-state-module MODULE
 
 # Structural checks: latches, loops, undriven and multiply driven nets
 ELAB_RUN = gatesyn lint --top lsbf_top --rules chip --no-latches
