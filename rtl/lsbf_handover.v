@@ -97,7 +97,7 @@ module lsbf_handover #(
 
   wire                    clear = !rst_n || ctl_rst || !ctrl_auto;
 
-  // Roles as map ports, masts follow from the AHEAD mast
+  // Scheduler activity
   reg                     active_reg;
   reg                     init_pending_reg;
 
@@ -105,6 +105,7 @@ module lsbf_handover #(
   reg     [ 2*N_BEAM-1:0] settle_reg;
   reg     [   N_BEAM-1:0] windowed_reg;
   reg     [   N_BEAM-1:0] swapped_reg;
+  reg     [   N_BEAM-1:0] stale_reg;
   reg     [   N_BEAM-1:0] swap_posted_reg;
   reg     [CW*N_BEAM-1:0] since_reg;
   reg     [UW*N_BEAM-1:0] u_ref_reg;
@@ -383,6 +384,7 @@ module lsbf_handover #(
       settle_reg   <= {(2 * N_BEAM) {1'b0}};
       windowed_reg <= {N_BEAM{1'b0}};
       swapped_reg  <= {N_BEAM{1'b0}};
+      stale_reg    <= {N_BEAM{1'b0}};
       since_reg    <= {(CW * N_BEAM) {1'b0}};
       slot_reg     <= {(TW * N_BEAM) {1'b0}};
       blocked_reg  <= {N_BEAM{1'b0}};
@@ -397,6 +399,9 @@ module lsbf_handover #(
           windowed_reg[b] <= 1'b0;
           swapped_reg[b] <= 1'b0;
           since_reg[b*CW+:CW] <= {CW{1'b0}};
+          // A result for the old mast may still land, so let it pass uncounted
+          stale_reg[b] <= train_busy[b] || shadow_state[b*SW+:SW] == `LSBF_SHADOW_READY ||
+              shadow_state[b*SW+:SW] == `LSBF_SHADOW_QUEUED;
         end else begin
           if (geo_valid && !settle_reg[2*b+1]) begin
             settle_reg[2*b+:2] <= settle_reg[2*b+:2] + 2'd1;
@@ -407,7 +412,9 @@ module lsbf_handover #(
           end else if (frame_boundary && active_reg && since_reg[b*CW+:CW] != {CW{1'b1}}) begin
             since_reg[b*CW+:CW] <= since_reg[b*CW+:CW] + 1'b1;
           end
-          if (swap_landed[b]) begin
+          if (swap_landed[b] && stale_reg[b]) begin
+            stale_reg[b] <= 1'b0;
+          end else if (swap_landed[b]) begin
             swapped_reg[b] <= 1'b1;
           end
         end

@@ -43,9 +43,12 @@ module lsbf_ho_window #(
 
   localparam [2:0] TQ_IDLE = 3'd0;
   localparam [2:0] TQ_PICK = 3'd1;
-  localparam [2:0] TQ_SUM = 3'd2;
-  localparam [2:0] TQ_CHECK = 3'd3;
-  localparam [2:0] TQ_VALID = 3'd4;
+  localparam [2:0] TQ_OFFSET = 3'd2;
+  localparam [2:0] TQ_LOW = 3'd3;
+  localparam [2:0] TQ_HIGH = 3'd4;
+  localparam [2:0] TQ_CHECK = 3'd5;
+  localparam [2:0] TQ_VALID = 3'd6;
+  localparam HALF = TS_W / 2;
 
   reg [N_BEAM-1:0] due_reg;
   reg [  TS_W-1:0] win_base_reg;
@@ -54,7 +57,9 @@ module lsbf_ho_window #(
   reg [    DW-1:0] tq_offset_reg;
   reg [    RW-1:0] tq_raw_delay_reg;
   reg [    DW-1:0] tq_delay_reg;
-  reg [  TS_W-1:0] tq_sum_reg;
+  reg [      DW:0] tq_shift_reg;
+  reg [  HALF-1:0] tq_high_reg;
+  reg [    HALF:0] tq_low_reg;
   reg [  TS_W-1:0] tq_start_reg;
   reg              lag_set_reg;
 
@@ -118,7 +123,8 @@ module lsbf_ho_window #(
     end
   end
 
-  // Place the window on the predicted arrival
+  // Place the window on the predicted arrival, adding the offset and the
+  // delay first and then the boundary in two halves
   wire [TS_W-1:0] start_late = tq_start_reg - ts_now;
   wire tq_late = start_late[TS_W-1] || (start_late < WIN_LEAD);
 
@@ -140,8 +146,10 @@ module lsbf_ho_window #(
             lag_set_reg  <= pick(first_window, due_beam);
           end
         end
-        TQ_PICK:  tq_state_reg <= TQ_SUM;
-        TQ_SUM:   tq_state_reg <= TQ_CHECK;
+        TQ_PICK:   tq_state_reg <= TQ_OFFSET;
+        TQ_OFFSET: tq_state_reg <= TQ_LOW;
+        TQ_LOW:    tq_state_reg <= TQ_HIGH;
+        TQ_HIGH:   tq_state_reg <= TQ_CHECK;
         TQ_CHECK: tq_state_reg <= tq_late ? TQ_IDLE : TQ_VALID;
         default: begin
           if (treq_ready) begin
@@ -158,11 +166,17 @@ module lsbf_ho_window #(
       tq_raw_delay_reg <= geo_delay[due_beam*RW+:RW];
     end
     if (tq_state_reg == TQ_PICK) begin
-      tq_sum_reg   <= win_base_reg + {{(TS_W - DW) {1'b0}}, tq_offset_reg};
       tq_delay_reg <= {{7{delay_early[RW]}}, delay_early[RW:8]};
     end
-    if (tq_state_reg == TQ_SUM) begin
-      tq_start_reg <= tq_sum_reg + {{(TS_W - DW) {tq_delay_reg[DW-1]}}, tq_delay_reg};
+    if (tq_state_reg == TQ_OFFSET) begin
+      tq_shift_reg <= {1'b0, tq_offset_reg} + {tq_delay_reg[DW-1], tq_delay_reg};
+    end
+    if (tq_state_reg == TQ_LOW) begin
+      tq_low_reg  <= {1'b0, win_base_reg[HALF-1:0]} + {1'b0, tq_shift_reg[HALF-1:0]};
+      tq_high_reg <= win_base_reg[TS_W-1:HALF] + {HALF{tq_shift_reg[DW]}};
+    end
+    if (tq_state_reg == TQ_HIGH) begin
+      tq_start_reg <= {tq_high_reg + {{(HALF - 1) {1'b0}}, tq_low_reg[HALF]}, tq_low_reg[HALF-1:0]};
     end
   end
 

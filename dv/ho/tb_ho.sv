@@ -352,6 +352,8 @@ module tb_ho #(
   int result_at[N_BEAM];
   int resteer_at[N_BEAM];
   logic [N_BEAM-1:0] block_train = '0;
+  longint block_from[N_BEAM];
+  longint window_at[N_BEAM];
   logic [31:0] train_offset = 32'(TRAIN_OFFSET);
   int refuse_swaps = 0;
   int refuse_maps = 0;
@@ -405,7 +407,9 @@ module tb_ho #(
         result_at[b] <= -1;
         resteer_at[b] <= -1;
         swaps_applied[b] <= 0;
-        windows[b] <= 0;
+        block_from[b] = 0;
+        window_at[b]  = 0;
+        windows[b]  <= 0;
         discards[b] <= 0;
         resteers[b] <= 0;
       end
@@ -512,11 +516,13 @@ module tb_ho #(
       if (treq_valid && treq_ready) begin
         busy[treq_beam] <= 1'b1;
         result_at[treq_beam] <= int'(cycle) + TRAIN_LAT;
+        window_at[treq_beam] <= cycle;
         windows[treq_beam] <= windows[treq_beam] + 1;
         check_window();
       end
       for (int b = 0; b < N_BEAM; b++) begin
-        if (result_at[b] >= 0 && cycle >= result_at[b] && !block_train[b] && shadow[b] == SH_FREE &&
+        if (result_at[b] >= 0 && cycle >= result_at[b] &&
+            !(block_train[b] && window_at[b] >= block_from[b]) && shadow[b] == SH_FREE &&
             !ho_discard[b]) begin
           shadow[b] <= SH_READY;
           result_at[b] <= -1;
@@ -910,6 +916,25 @@ module tb_ho #(
     expect_count("handovers after INIT", done_count - done_before, 2, 5);
   endtask
 
+  // Starve the beam released at the second handover, the first that served
+  // a mast, of fresh results, so only its old one lands
+  task automatic test_stale();
+    int released;
+    int done_before;
+    start_bench(32'h2F80_0801);
+    wait (done_count == 2);
+    released = beam_on_port(map_applied, N_BEAM - 1);
+    block_from[released] = cycle;
+    block_train[released] = 1'b1;
+    $display("[%0t] released beam %0d gets no fresh result", $time, released);
+    done_before   = done_count;
+    check_physics = 1'b0;
+    wait_frames((N_BEAM - 1) * FRAMES_PER_MAST + 4);
+    if (N_BEAM == 3)
+      expect_count("handovers onto the starved beam", done_count - done_before, 0, 0);
+    expect_count("deferrals", defer_count, 1, 1000);
+  endtask
+
   // Place every window before the boundary's lead, so each is skipped
   task automatic test_late_window();
     int total;
@@ -1019,6 +1044,7 @@ module tb_ho #(
       "ho_tsload":      test_tsload();
       "ho_ctlrst":      test_ctlrst();
       "ho_regs":        test_regs();
+      "ho_stale":       test_stale();
       "ho_late_window": test_late_window();
       default:          fail($sformatf("unknown test %s", test_name));
     endcase
