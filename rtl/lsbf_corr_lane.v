@@ -21,6 +21,7 @@ module lsbf_corr_lane #(
     input  wire [                                    `LSBF_LAG_W-1:0] lag_sw,
     input  wire [                                `LSBF_PEAK_TH_W-1:0] peak_thresh,
     input  wire [                                     `LSBF_TS_W-1:0] x_ts,
+    input  wire                                                       tag_hold,
     input  wire [`LSBF_CPLX_W*N_ELEM*(N_TAP+`LSBF_SNAP_GROUPS-1)-1:0] x_line,
     input  wire [                                   `LSBF_CPLX_W-1:0] r_sample,
     input  wire [                                  `LSBF_PHASE_W-1:0] nco_phase,
@@ -84,6 +85,7 @@ module lsbf_corr_lane #(
   localparam FPROD_W = PHI_W + RECIP_W + 1;
   localparam [COUNT_W-1:0] Q_FIRST = -LEAD;
   localparam [SPACING_W-1:0] SPACING_MARGIN = 64;
+  localparam [SPACING_W-1:0] GAP_FIRST = 2;
 
   // Window states
   localparam STATE_W = 3;
@@ -97,7 +99,7 @@ module lsbf_corr_lane #(
   reg [STATE_W-1:0] state_reg;
   reg [COUNT_W-1:0] q_reg;
   reg [TS_W-1:0] start_tag_reg;
-  reg [TS_W-1:0] start2_tag_reg;
+  reg [SPACING_W-1:0] gap_reg;
   reg [LEN_W-1:0] len_reg;
   reg [STRIDE_W-1:0] stride_reg;
   reg [SPACING_W-1:0] spacing_reg;
@@ -107,10 +109,9 @@ module lsbf_corr_lane #(
   reg [PHI_W-1:0] phi_meas1_reg;
 
   wire in_seq = state_reg == ST_SEQ1 || state_reg == ST_SEQ2;
-  wire in_arm = state_reg == ST_ARM1 || state_reg == ST_ARM2;
-  wire [TS_W-1:0] arm_tag = state_reg == ST_ARM1 ? start_tag_reg : start2_tag_reg;
-  wire tag_match = in_arm && x_ts == arm_tag;
-  wire tag_passed = in_arm && x_ts > arm_tag;
+  wire tag_match = state_reg == ST_ARM1 && x_ts == start_tag_reg;
+  wire tag_passed = state_reg == ST_ARM1 && !tag_hold && x_ts > start_tag_reg;
+  wire gap_end = state_reg == ST_ARM2 && gap_reg == {SPACING_W{1'b0}};
 
   // Count positions within a sequence, in signed offsets from its start
   wire signed [COUNT_W-1:0] q = q_reg;
@@ -138,7 +139,6 @@ module lsbf_corr_lane #(
   // Step through the window
   reg skip_reg;
   reg dropped_reg;
-  reg meas_lost_reg;
   reg res_sent_reg;
   reg meas_sent_reg;
   reg res_done_reg;
@@ -168,17 +168,14 @@ module lsbf_corr_lane #(
         end
         ST_SEQ1: if (beam_end) state_reg <= ST_ARM2;
         ST_ARM2: begin
-          if (tag_match) begin
+          if (gap_end) begin
             state_reg <= ST_SEQ2;
             q_reg     <= Q_FIRST;
-          end else if (tag_passed) begin
-            state_reg <= ST_TAIL;
-            skip_reg  <= 1'b1;
           end
         end
         ST_SEQ2: if (beam_end) state_reg <= ST_TAIL;
         ST_TAIL: begin
-          if ((res_sent_reg || res_done_reg) && (meas_sent_reg || meas_done_reg || meas_lost_reg)) begin
+          if ((res_sent_reg || res_done_reg) && (meas_sent_reg || meas_done_reg)) begin
             state_reg <= ST_IDLE;
           end
         end
@@ -192,7 +189,7 @@ module lsbf_corr_lane #(
   assign skip       = skip_reg;
   assign dropped    = dropped_reg;
 
-  // Prepare the spacing and the second start
+  // Prepare the spacing and the reciprocal
   reg prep1_reg;
   reg prep2_reg;
   reg [SPACING_W-1:0] spacing_eff_reg;
@@ -231,13 +228,23 @@ module lsbf_corr_lane #(
       spacing_eff_reg <= spacing_reg < spacing_floor ? spacing_floor : spacing_reg;
     end
     if (prep2_reg) begin
-      start2_tag_reg   <= start_tag_reg + {{(TS_W - SPACING_W) {1'b0}}, spacing_eff_reg};
       spacing_bits_reg <= spacing_bits;
       if (spacing_bits <= RECIP_W) begin
         recip_value_reg <= spacing_eff_reg[RECIP_W-1:0] << (RECIP_W - spacing_bits);
       end else begin
         recip_value_reg <= spacing_down[RECIP_W-1:0];
       end
+    end
+  end
+
+  // Count samples to the second sequence
+  // It starts SP samples after the first, counted rather than matched on tags,
+  // so a timestamp load inside the window does not move it.
+  always @(posedge clk) begin
+    if (seq_first && state_reg == ST_SEQ1) begin
+      gap_reg <= spacing_eff_reg - GAP_FIRST;
+    end else if (gap_reg != {SPACING_W{1'b0}}) begin
+      gap_reg <= gap_reg - 1'b1;
     end
   end
 
@@ -537,7 +544,6 @@ module lsbf_corr_lane #(
       phase_flag_reg <= 1'b0;
       res_sent_reg   <= 1'b0;
       meas_sent_reg  <= 1'b0;
-      meas_lost_reg  <= 1'b0;
       res_done_reg   <= 1'b0;
       meas_done_reg  <= 1'b0;
     end else if (open && state_reg == ST_IDLE) begin
@@ -547,7 +553,6 @@ module lsbf_corr_lane #(
       phase_flag_reg <= 1'b0;
       res_sent_reg   <= 1'b0;
       meas_sent_reg  <= 1'b0;
-      meas_lost_reg  <= 1'b0;
       res_done_reg   <= 1'b0;
       meas_done_reg  <= 1'b0;
     end else begin
@@ -559,7 +564,6 @@ module lsbf_corr_lane #(
       res_sent_reg   <= res_sent_reg || res_done_reg;
       meas_done_reg  <= freq3_reg;
       meas_sent_reg  <= meas_sent_reg || meas_done_reg;
-      meas_lost_reg  <= meas_lost_reg || (state_reg == ST_ARM2 && tag_passed);
     end
   end
 

@@ -30,6 +30,7 @@ module lsbf_correlator #(
     input  wire [                          N_ELEM-1:0] x_valid,
     input  wire [             `LSBF_CPLX_W*N_ELEM-1:0] x_data,
     input  wire [                      `LSBF_TS_W-1:0] x_ts,
+    input  wire                                        load_pending,
     // The beam tap's tag is only compared by the bound checker
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                      `LSBF_TS_W-1:0] r_ts,
@@ -133,6 +134,22 @@ module lsbf_correlator #(
   always @(posedge clk) begin
     r_reg <= r_valid ? r_data : {(CPLX_W * N_BEAM) {1'b0}};
   end
+
+  // Hold the late test while a timestamp load is pending
+  // The tags at the element tap change 7 cycles after the load, and a backward
+  // load would otherwise make every armed window look passed.
+  localparam HOLD_LEN = `LSBF_POS_COMB_IN + 1;
+  reg [HOLD_LEN-1:0] hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg <= {HOLD_LEN{1'b0}};
+    end else begin
+      hold_reg <= {hold_reg[HOLD_LEN-2:0], load_pending};
+    end
+  end
+
+  wire tag_hold = load_pending || |hold_reg;
 
   // Judge a window request
   wire [N_BEAM-1:0] lane_open;
@@ -544,6 +561,7 @@ module lsbf_correlator #(
           .lag_sw      (cfg_train_lag[b*LAG_W+:LAG_W]),
           .peak_thresh (cfg_peak_thresh),
           .x_ts        (x_ts),
+          .tag_hold    (tag_hold),
           .x_line      (x_line_reg),
           .r_sample    (r_reg[b*CPLX_W+:CPLX_W]),
           .nco_phase   (nco_phase[b*PHASE_W+:PHASE_W]),

@@ -193,6 +193,17 @@ def read_back(sc, at, meta):
         for row in range(64):
             sc.cmd("solver", at, b, row)
             at += 3
+    # Register reads of the same beam while the solver reads it back to back
+    sc.cmd("solverbg", at, 0, 200, 0)
+    for k in range(12):
+        sc.cmd("snpread", at + 2 + k, 0x8000 + 0x80 * ((5 * k) % 64) + 4 * (k % sc.n_elem), 0)
+    at += 260
+    # And between sparse solver reads, as its prefetch issues them
+    for gap in (1, 2, 3):
+        sc.cmd("solverbg", at, 0, 60, gap)
+        for k in range(30):
+            sc.cmd("snpread", at + 1 + k, 0x8000 + 0x80 * ((3 * k + gap) % 64) + 4 * ((k + gap) % sc.n_elem), 0)
+        at += 60 * (gap + 1) + 120
     for _ in range(24):
         b = int(rng.integers(sc.n_beam))
         row = int(rng.integers(64))
@@ -243,6 +254,15 @@ def scenario_lags(sc, meta):
         done = t0 + spacing + length + 200
         sc.cmd("swap", done, 0)
         at = done + 20
+    # A window on an empty beam: every lag ties at zero, so the peak is lag 0,
+    # it fails detection, the phases are 0 and the tracked lag stays
+    t0 = at + 100
+    sc.rv[t0 - 5:t0 + spacing + length + 40] = 0
+    sc.cmd("cfg", at, 0, length, 4, 0, 0)
+    sc.cmd("req", at + 10, 0, t0, 0, 0, 0)
+    sc.windows.append(dict(beam=0, t0=t0, slot=0, length=length, stride=4, lag=15, spacing=spacing,
+                           thresh=0x40, request=at + 10, true_lag=-1))
+    at = t0 + spacing + length + 220
     read_back(sc, at + 50, meta)
 
 
@@ -292,7 +312,54 @@ def scenario_rules(sc, meta):
     read_back(sc, end, meta)
 
 
-SCENARIOS = {"basic": scenario_basic, "lags": scenario_lags, "rules": scenario_rules}
+def scenario_jump(sc, meta):
+    """A timestamp jump inside an open window, over an armed window, and a window after it."""
+    spacing = 400
+    length = 64
+    jump_at, jump_by = START + 300, 1000
+    sc.cmd("glb", START, spacing, 0x40)
+    sc.cmd("tsjump", START, jump_at, jump_by)
+    for b in range(sc.n_beam):
+        sc.cmd("cfg", START + 1 + b, b, length, 4, 0, 0)
+    # Open across the jump, counted in samples
+    s0 = START + 200
+    sc.place(0, 0, length, s0 + 6 - (sc.n_tap - 1) // 2, spacing, 1e-6)
+    sc.cmd("req", s0 - 50, 0, s0, 0, 1, 6)
+    sc.windows.append(dict(beam=0, t0=s0, s0=s0, slot=0, length=length, stride=4, lag=6,
+                           spacing=spacing, thresh=0x40, request=s0 - 50))
+    if sc.n_beam > 1:
+        # Armed for a tag that the jump passes over: dropped
+        sc.cmd("req", START + 160, 1, START + 350, 1, 1, 2)
+        sc.events = [("skip", jump_at + 9)]
+        # Requested in the new time base after the jump
+        s1 = START + 800
+        sc.place(1, 1, length, s1 + 2 - (sc.n_tap - 1) // 2, spacing, -2e-6)
+        sc.cmd("req", START + 700, 1, s1 + jump_by, 1, 0, 0)
+        sc.windows.append(dict(beam=1, t0=s1 + jump_by, s0=s1, slot=1, length=length, stride=4, lag=2,
+                               spacing=spacing, thresh=0x40, request=START + 700))
+    read_back(sc, START + 800 + spacing + length + 200, meta)
+
+
+def scenario_back(sc, meta):
+    """A window requested in the new time base while a backward load is pending."""
+    spacing = 400
+    length = 64
+    jump_at, jump_by = START + 300, -2000
+    sc.cmd("glb", START, spacing, 0x40)
+    sc.cmd("tsjump", START, jump_at, jump_by)
+    sc.cmd("cfg", START + 1, 0, length, 4, 0, 0)
+    sc.cmd("loadpend", jump_at - 17, 1)
+    sc.cmd("req", jump_at - 10, 0, jump_at + 100 + jump_by, 0, 1, 3)
+    sc.cmd("loadpend", jump_at, 0)
+    s0 = jump_at + 100
+    sc.place(0, 0, length, s0 + 3 - (sc.n_tap - 1) // 2, spacing, 1e-6)
+    sc.windows.append(dict(beam=0, t0=s0 + jump_by, s0=s0, slot=0, length=length, stride=4, lag=3,
+                           spacing=spacing, thresh=0x40, request=jump_at - 10))
+    read_back(sc, s0 + spacing + length + 200, meta)
+
+
+SCENARIOS = {"basic": scenario_basic, "lags": scenario_lags, "rules": scenario_rules, "jump": scenario_jump,
+             "back": scenario_back}
 
 
 # Reference results, from the specification
@@ -307,7 +374,7 @@ def reference(meta, stim):
     results = []
     track = {}
     for w in meta["windows"]:
-        b, t0, length, lag = w["beam"], w["t0"], w["length"], w["lag"]
+        b, t0, length, lag = w["beam"], w.get("s0", w["t0"]), w["length"], w["lag"]
         stride = max(w["stride"], 4)
         spacing = max(w["spacing"], length + 64)
         si, sq = (np.array(v[:length], dtype=np.int64) for v in stim["trn"][w["slot"]])
@@ -424,7 +491,7 @@ def check(outdir):
     if not os.path.exists(sim_path):
         print("check: no simulation log")
         return 1
-    res, meas, h_log, skips, conflicts, solver, snp, trn = [], [], {}, [], [], {}, [], []
+    res, meas, h_log, skips, conflicts, solver, snp, trn = [], [], {}, [], [], [], [], []
     ended = False
     tb_errors = None
     with open(sim_path) as f:
@@ -447,7 +514,7 @@ def check(outdir):
             elif p[0] == "conflict":
                 conflicts.append(int(p[1]))
             elif p[0] == "solver":
-                solver[(int(p[1]), int(p[2]))] = hex_or_none(p[3])
+                solver.append((int(p[1]), int(p[2]), hex_or_none(p[3])))
             elif p[0] == "snpread":
                 snp.append((int(p[1]), hex_or_none(p[2]), int(p[3])))
             elif p[0] in ("trnread", "trnwrite"):
@@ -507,11 +574,11 @@ def check(outdir):
             failures.append(f"{tag}: resid_freq {gm['resid']} more than 3 from {exact:.2f}")
         last_rows[b] = exp["rows"]
         print(f"check: {tag}: peak {got['peak']} detect {got['detect']} h_exp {got['h_exp']} "
-              f"res at T0+{got['cycle'] - w['t0']} meas at T0+{gm['cycle'] - w['t0']}")
+              f"res at T0+{got['cycle'] - w.get('s0', w['t0'])} meas at T0+{gm['cycle'] - w.get('s0', w['t0'])}")
         physics(w, exp, stim, meta, failures, tag)
 
     # Snapshots through the solver port and the window
-    for (b, row), value in solver.items():
+    for b, row, value in solver:
         if b not in last_rows:
             continue
         want = 0

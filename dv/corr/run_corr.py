@@ -11,7 +11,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 HERE = os.path.join(ROOT, "dv", "corr")
 
 # scenario, N_ELEM, N_BEAM, N_TAP, seed
-RUNS = [(name, *size, seed) for name in ("basic", "lags", "rules")
+RUNS = [(name, *size, seed) for name in ("basic", "lags", "rules", "jump", "back")
         for size, seed in (((16, 4, 3), 1), ((4, 1, 1), 2), ((32, 4, 5), 3), ((6, 2, 2), 4))]
 
 

@@ -21,6 +21,7 @@ module tb_corr #(
   logic clk = 0;
   logic rst_n = 0;
   logic ctl_rst = 0;
+  logic load_pending = 0;
   logic [TS_W-1:0] now = 0;
 
   always #1 clk = ~clk;
@@ -121,7 +122,8 @@ module tb_corr #(
       .x_valid          (x_valid),
       .x_data           (x_data),
       .x_ts             (x_ts),
-      .r_ts             (now - 26),
+      .load_pending     (load_pending),
+      .r_ts             (tag_of(longint'(now) - 26)),
       .r_valid          (r_valid),
       .r_data           (r_data),
       .nco_phase        (nco_phase),
@@ -175,12 +177,20 @@ module tb_corr #(
     return tag >= 0 && tag < TMAX;
   endfunction
 
+  // Tag each sample, with one timestamp jump when asked for
+  longint jump_at = -1;
+  longint jump_by = 0;
+
+  function automatic logic [TS_W-1:0] tag_of(longint sample);
+    return TS_W'(sample + ((jump_at >= 0 && sample >= jump_at) ? jump_by : 0));
+  endfunction
+
   always @(*) begin
     longint xt;
     longint rt;
     xt   = longint'(now) - 7;
     rt   = longint'(now) - 26;
-    x_ts = now - 7;
+    x_ts = tag_of(xt);
     for (int e = 0; e < N_ELEM; e++) begin
       x_data[e*CPLX_W+:CPLX_W] = tag_ok(xt) ? x_mem[xt*N_ELEM+e] : '0;
       x_valid[e] = tag_ok(xt) ? xv_mem[xt][e] : 1'b0;
@@ -215,6 +225,38 @@ module tb_corr #(
       if (ev_slot_conflict) $fdisplay(log_fd, "conflict %0d", now);
     end
   end
+
+  // Log every solver read with the data of its third cycle
+  logic [1:0] rd_en_pipe = 0;
+  logic [1:0] rd_beam_pipe[2];
+  logic [5:0] rd_row_pipe[2];
+
+  always @(posedge clk) begin
+    if (rd_en_pipe[1]) begin
+      $fdisplay(log_fd, "solver %0d %0d %h", rd_beam_pipe[1], rd_row_pipe[1], snap_rd_data);
+    end
+    rd_en_pipe <= {rd_en_pipe[0], snap_rd_en};
+    rd_beam_pipe[1] <= rd_beam_pipe[0];
+    rd_row_pipe[1] <= rd_row_pipe[0];
+    rd_beam_pipe[0] <= snap_rd_beam;
+    rd_row_pipe[0] <= snap_rd_row;
+  end
+
+  // Read a beam's rows back to back, as the solver does, beside other commands
+  task automatic solver_burst(input logic [1:0] beam, input int count, input int gap);
+    for (int i = 0; i < count; i++) begin
+      @(negedge clk);
+      snap_rd_en   = 1;
+      snap_rd_beam = beam;
+      snap_rd_row  = 6'(i * 7);
+      repeat (gap) begin
+        @(negedge clk);
+        snap_rd_en = 0;
+      end
+    end
+    @(negedge clk);
+    snap_rd_en = 0;
+  endtask
 
   // Access the register windows
   task automatic trn_access(input logic we, input logic [15:0] addr, input logic [31:0] data,
@@ -311,7 +353,12 @@ module tb_corr #(
           @(negedge clk);
           apply_swap[a0] = 0;
         end
-        "shadow": shadow_state[a0*2+:2] = a1;
+        "shadow":   shadow_state[a0*2+:2] = a1;
+        "tsjump": begin
+          jump_at = a0;
+          jump_by = a1;
+        end
+        "loadpend": load_pending = a0[0];
         "ctlrst": begin
           ctl_rst = 1;
           repeat (a0) @(negedge clk);
@@ -342,7 +389,15 @@ module tb_corr #(
           @(negedge clk);
           snap_rd_en = 0;
           @(negedge clk);
-          $fdisplay(log_fd, "solver %0d %0d %h", a0, a1, snap_rd_data);
+        end
+        "solverbg": begin
+          // Copy the arguments, which the next command overwrites
+          automatic logic [1:0] burst_beam = 2'(a0);
+          automatic int burst_count = int'(a1);
+          automatic int burst_gap = int'(a2);
+          fork
+            solver_burst(burst_beam, burst_count, burst_gap);
+          join_none
         end
         "end": begin
           $fdisplay(log_fd, "end %0d", now);

@@ -1,8 +1,8 @@
 // RAM wrapper testbench
 
 module tb_ram_sp_case #(
-    parameter DEPTH = 256,
-    parameter WIDTH = 32,
+    parameter DEPTH  = 256,
+    parameter WIDTH  = 32,
     parameter CYCLES = 4000
 ) (
     input  logic clk,
@@ -86,8 +86,8 @@ module tb_ram_sp_case #(
 endmodule
 
 module tb_ram_1r1w_case #(
-    parameter DEPTH = 64,
-    parameter WIDTH = 64,
+    parameter DEPTH  = 64,
+    parameter WIDTH  = 64,
     parameter CYCLES = 4000
 ) (
     input  logic clk,
@@ -152,10 +152,11 @@ module tb_ram_1r1w_case #(
       @(negedge clk);
       if (expect_valid && rd_data !== expected) begin
         errors++;
-        if (errors < 5) $error("1r1w %0dx%0d: read %h, expected %h", DEPTH, WIDTH, rd_data, expected);
+        if (errors < 5)
+          $error("1r1w %0dx%0d: read %h, expected %h", DEPTH, WIDTH, rd_data, expected);
       end
-      wr_en = ($urandom_range(1) == 0);
-      rd_en = ($urandom_range(3) != 0);
+      wr_en   = ($urandom_range(1) == 0);
+      rd_en   = ($urandom_range(3) != 0);
       wr_addr = ADDR_W'($urandom_range(DEPTH - 1));
       rd_addr = ($urandom_range(7) == 0) ? wr_addr : ADDR_W'($urandom_range(DEPTH - 1));
       wr_data = random_word();
@@ -184,17 +185,105 @@ module tb_ram;
   always #1 clk = ~clk;
 
   // Register arrays, one and several macros wide and deep
-  tb_ram_sp_case #(.DEPTH(16), .WIDTH(32)) u_sp0 (.clk(clk), .start(start), .done(done[0]), .errors(errors[0]));
-  tb_ram_sp_case #(.DEPTH(256), .WIDTH(32)) u_sp1 (.clk(clk), .start(start), .done(done[1]), .errors(errors[1]));
-  tb_ram_sp_case #(.DEPTH(64), .WIDTH(512)) u_sp2 (.clk(clk), .start(start), .done(done[2]), .errors(errors[2]));
-  tb_ram_sp_case #(.DEPTH(64), .WIDTH(128)) u_sp3 (.clk(clk), .start(start), .done(done[3]), .errors(errors[3]));
-  tb_ram_sp_case #(.DEPTH(256), .WIDTH(128)) u_sp4 (.clk(clk), .start(start), .done(done[4]), .errors(errors[4]));
-  tb_ram_sp_case #(.DEPTH(4100), .WIDTH(40)) u_sp5 (.clk(clk), .start(start), .done(done[5]), .errors(errors[5]));
-  tb_ram_sp_case #(.DEPTH(100), .WIDTH(70)) u_sp6 (.clk(clk), .start(start), .done(done[6]), .errors(errors[6]));
-  tb_ram_1r1w_case #(.DEPTH(16), .WIDTH(24)) u_rf0 (.clk(clk), .start(start), .done(done[7]), .errors(errors[7]));
-  tb_ram_1r1w_case #(.DEPTH(32), .WIDTH(200)) u_rf1 (.clk(clk), .start(start), .done(done[8]), .errors(errors[8]));
-  tb_ram_1r1w_case #(.DEPTH(64), .WIDTH(96)) u_rf2 (.clk(clk), .start(start), .done(done[9]), .errors(errors[9]));
-  tb_ram_1r1w_case #(.DEPTH(300), .WIDTH(64)) u_rf3 (.clk(clk), .start(start), .done(done[10]), .errors(errors[10]));
+  tb_ram_sp_case #(
+      .DEPTH(16),
+      .WIDTH(32)
+  ) u_sp0 (
+      .clk(clk),
+      .start(start),
+      .done(done[0]),
+      .errors(errors[0])
+  );
+  tb_ram_sp_case #(
+      .DEPTH(256),
+      .WIDTH(32)
+  ) u_sp1 (
+      .clk(clk),
+      .start(start),
+      .done(done[1]),
+      .errors(errors[1])
+  );
+  tb_ram_sp_case #(
+      .DEPTH(64),
+      .WIDTH(512)
+  ) u_sp2 (
+      .clk(clk),
+      .start(start),
+      .done(done[2]),
+      .errors(errors[2])
+  );
+  tb_ram_sp_case #(
+      .DEPTH(64),
+      .WIDTH(128)
+  ) u_sp3 (
+      .clk(clk),
+      .start(start),
+      .done(done[3]),
+      .errors(errors[3])
+  );
+  tb_ram_sp_case #(
+      .DEPTH(256),
+      .WIDTH(128)
+  ) u_sp4 (
+      .clk(clk),
+      .start(start),
+      .done(done[4]),
+      .errors(errors[4])
+  );
+  tb_ram_sp_case #(
+      .DEPTH(4100),
+      .WIDTH(40)
+  ) u_sp5 (
+      .clk(clk),
+      .start(start),
+      .done(done[5]),
+      .errors(errors[5])
+  );
+  tb_ram_sp_case #(
+      .DEPTH(100),
+      .WIDTH(70)
+  ) u_sp6 (
+      .clk(clk),
+      .start(start),
+      .done(done[6]),
+      .errors(errors[6])
+  );
+  tb_ram_1r1w_case #(
+      .DEPTH(16),
+      .WIDTH(24)
+  ) u_rf0 (
+      .clk(clk),
+      .start(start),
+      .done(done[7]),
+      .errors(errors[7])
+  );
+  tb_ram_1r1w_case #(
+      .DEPTH(32),
+      .WIDTH(200)
+  ) u_rf1 (
+      .clk(clk),
+      .start(start),
+      .done(done[8]),
+      .errors(errors[8])
+  );
+  tb_ram_1r1w_case #(
+      .DEPTH(64),
+      .WIDTH(96)
+  ) u_rf2 (
+      .clk(clk),
+      .start(start),
+      .done(done[9]),
+      .errors(errors[9])
+  );
+  tb_ram_1r1w_case #(
+      .DEPTH(300),
+      .WIDTH(64)
+  ) u_rf3 (
+      .clk(clk),
+      .start(start),
+      .done(done[10]),
+      .errors(errors[10])
+  );
 
   initial begin
     int total;
