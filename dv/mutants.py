@@ -16,6 +16,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv/mutants.tsv")
+MACRO_LIST = "dv/macros/macros.f"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "result"]
 
 CONTROL_FILES = ["lsbf_sequencer.v", "lsbf_beam_state.v", "lsbf_timebase.v", "lsbf_regs.v",
@@ -24,6 +25,28 @@ CONTROL_FILES = ["lsbf_sequencer.v", "lsbf_beam_state.v", "lsbf_timebase.v", "ls
 DATA_FILES = ["lsbf_ingest.v", "lsbf_ingest_lane.v", "lsbf_coef_bank.v", "lsbf_combiner.v",
               "lsbf_csa_tree.v", "lsbf_cmul.v", "lsbf_nco.v", "lsbf_rotator.v", "lsbf_beam_out.v",
               "lsbf_cordic.v"]
+
+# Units added after the first draw: control files, then data files
+UNITS = {
+    "ram": (["lsbf_ram_1r1w.v"], ["lsbf_ram_sp.v"]),
+    "correlator": (["lsbf_train_manual.v", "lsbf_corr_lane.v", "lsbf_correlator.v"],
+                   ["lsbf_corr_beam.v", "lsbf_corr_elem.v", "lsbf_corr_snap.v"]),
+    "solver": (["lsbf_solver.v", "lsbf_solver_beam_seq.v", "lsbf_solver_qr.v"],
+               ["lsbf_solver_engine.v", "lsbf_solver_solve.v", "lsbf_solver_setup.v",
+                "lsbf_solver_scale.v", "lsbf_solver_final.v", "lsbf_solver_gain.v", "lsbf_recip.v",
+                "lsbf_cordic_replay.v"]),
+    "generator": (["lsbf_coef_gen_req.v", "lsbf_coef_gen.v"],
+                  ["lsbf_coef_gen_scale.v", "lsbf_coef_gen_txg.v", "lsbf_coef_gen_geom.v",
+                   "lsbf_lagrange.v", "lsbf_coef_gen_mul.v"]),
+    "transmit": (["lsbf_tx_input.v"], ["lsbf_tx_rotator.v", "lsbf_tx_element.v", "lsbf_spreader.v"]),
+    "geometry": (["lsbf_nav_input.v", "lsbf_regs_nav.v"],
+                 ["lsbf_geometry.v", "lsbf_geo_extrap.v", "lsbf_geo_range.v", "lsbf_geo_beam.v",
+                  "lsbf_geo_mul.v", "lsbf_geo_mul_share.v", "lsbf_geo_round.v"]),
+    "handover": (["lsbf_handover.v", "lsbf_ho_roles.v", "lsbf_regs_ho.v"],
+                 ["lsbf_ho_decide.v", "lsbf_ho_window.v"]),
+    "tracker": (["lsbf_tracker.v"], ["lsbf_trk_mul.v"]),
+    "registers": (["lsbf_regs_adapt.v"], ["lsbf_regs_adapt.v"]),
+}
 
 # Operators in the order they are tried on a drawn line
 OPERATORS = [
@@ -104,7 +127,12 @@ def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = len(rows) + 1
-    for kind, files, count in (("control", CONTROL_FILES, args.per_kind), ("data", DATA_FILES, args.per_kind)):
+    if args.unit:
+        control_files, data_files = UNITS[args.unit]
+        groups = (("control", control_files, 1), ("data", data_files, 1))
+    else:
+        groups = (("control", CONTROL_FILES, args.per_kind), ("data", DATA_FILES, args.per_kind))
+    for kind, files, count in groups:
         pool = [item for item in candidates(files) if tuple(item.split(":")) not in taken]
         for item in shuf(pool, count):
             name, number = item.split(":")
@@ -114,9 +142,18 @@ def draw(args):
             rows.append({"id": f"m{next_id:02d}", "file": name, "line": number, "kind": kind,
                          "old": text.strip(), "new": text.replace(old, new, 1).strip(),
                          "test": "-", "result": "not run"})
+            taken.add((name, number))
             next_id += 1
     write_table(rows)
     print(f"mutants: {len(rows)} rows in the table")
+
+
+def find_line(lines, index, text):
+    """Index of the line holding text, nearest to where the table saw it."""
+    matches = [number for number, line in enumerate(lines) if line.strip() == text]
+    if not matches:
+        return None
+    return min(matches, key=lambda number: abs(number - index))
 
 
 def apply_copy(row, build):
@@ -126,8 +163,8 @@ def apply_copy(row, build):
     path = os.path.join(folder, "rtl", row["file"])
     with open(path) as handle:
         lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
+    index = find_line(lines, int(row["line"]) - 1, row["old"])
+    if index is None:
         return None
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -141,6 +178,7 @@ def apply_copy(row, build):
                 target.write(f"+incdir+{folder}/{line[8:]}\n")
             elif line:
                 target.write(f"{folder}/{line}\n")
+        target.write(f"-f {os.path.join(ROOT, MACRO_LIST)}\n")
     return file_list
 
 
@@ -191,6 +229,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--per-kind", type=int, default=15)
+    draw_parser.add_argument("--unit", choices=sorted(UNITS), help="draw one control and one data fault")
     apply_parser = sub.add_parser("apply")
     apply_parser.add_argument("row")
     apply_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
