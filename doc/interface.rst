@@ -1137,41 +1137,2136 @@ Requests that meet
 Transmit path
 -------------
 
-The transmit path is not built yet. Its ports are held idle
-(``s_tx_tready`` and ``m_elem_tvalid`` low). When built, ``s_tx_tready`` is
-high on every port while the path is out of reset and ``CTRL.TX_EN`` is set,
-and one sample per port is taken every cycle. A port with ``tvalid`` low
-contributes zero and sets ``TX_UNDERFLOW``. Each beam is pre-rotated by its
-NCO and spread over the elements with the beam's coefficients. Each beam's
-transmit level is set by a transmit gain stored per bank, chosen from the
-weight norm for a set level, and not by the receive output shift, so the
-transmit level does not depend on how strongly the mast is received.
-Per-element ``TX_CAL`` follows, then rounding to 16 bits with saturation.
+The transmit path takes one sample per beam port and cycle from ``s_tx``,
+routes the ports to physical beams through the inverse beam map, pre-rotates
+each beam by its NCO, spreads the beams over the elements with the
+coefficients of the same banks that the combiner uses, scales each beam by
+the transmit gain of its bank, applies the per-element calibration and
+presents one sample per element and cycle on ``m_elem``. The coefficients are
+used as stored, because the banks already hold the conjugate weights.
 
-Adaptive loop
+A transmit sample is named by the cycle ``n`` in which it is presented on
+``s_tx``, so ``now = n`` in that cycle. Every formula below works on integers,
+``>>`` is an arithmetic shift (rounding toward minus infinity), and the I and
+Q parts of a complex value are computed separately wherever a formula shows
+one real expression.
+
+Taking samples
+~~~~~~~~~~~~~~
+
+``s_tx_tready`` is the same on every port. It is high in cycle ``n`` exactly
+when ``CTRL.TX_EN`` is 1 and the transmit path is not in reset (neither the
+reset run that follows ``rst_n`` nor ``RESET.TX``). A change of ``TX_EN``
+takes effect in the cycle in which ``BVALID`` of its write rises. In a cycle
+with ``s_tx_tready`` high every port takes a sample, so the path never stalls
+the modem.
+
+The sample of port ``p`` in cycle ``n`` is
+
+.. code-block:: text
+
+   x_p[n] = s_tx_tdata[p]   when s_tx_tready and s_tx_tvalid[p] are high
+   x_p[n] = 0               otherwise
+
+A cycle with ``s_tx_tready`` low therefore enters the path as a zero sample
+on every beam, and it produces no ``m_elem`` output.
+
+Underflow
+~~~~~~~~~
+
+A port is enabled when its ``TX_EN`` bit of the beam map is set. In a cycle
+``n`` with ``s_tx_tready`` high, an enabled port ``p < N_BEAM`` with
+``s_tx_tvalid[p]`` low contributes zero and is an underflow. Any number of
+underflows in one cycle form one ``TX_UNDERFLOW`` event, and
+``INT_STAT.TX_UNDERFLOW`` reads 1 from cycle ``n + 2`` (when its status
+enable is set). A port that is not enabled never underflows, and its samples
+are taken and dropped. The map used is the one of tag ``n`` (see Timed
+changes).
+
+Inverse beam map
+~~~~~~~~~~~~~~~~
+
+The transmit map has, for each port ``p < N_BEAM``, a 2-bit physical beam
+``TX_MAP[p]`` and an enable ``TX_EN[p]`` (bits 23:16 and 27:24 of the map
+word). Physical beam ``b`` receives
+
+.. code-block:: text
+
+   v_b[n] = x_p[n]   for the port p with TX_EN[p] = 1 and TX_MAP[p] = b
+   v_b[n] = 0        when no enabled port names b
+
+A map command is refused unless its enabled transmit ports name distinct
+beams below ``N_BEAM``, so at most one port feeds a beam. After ``rst_n`` the
+transmit map is the identity with every port enabled.
+
+Pre-rotation
+~~~~~~~~~~~~
+
+Each beam is rotated by its NCO phase 15 samples before the sample's own
+tag, with ``phi`` and ``sincos`` exactly as in the receive path:
+
+.. code-block:: text
+
+   (C, S) = sincos(phi[b][n - 15])
+   S'     = S        when BEAM_CFG.TX_CONJ of beam b is 0
+   S'     = -S       when it is 1
+   ui = (vi * C - vq * S' + 2^16) >> 17
+   uq = (vq * C + vi * S' + 2^16) >> 17
+
+With ``TX_CONJ`` at 0 the beam is rotated by ``+phi``, the inverse of the
+receive derotation, and with ``TX_CONJ`` at 1 by ``-phi``. ``u`` is 18 bits
+wide and lies in -65535 to 65536, so it never saturates. The first sample
+that the path can take is presented at ``n = RST_LEN``, whose phase tag is
+already 1, so no transmit sample uses a phase from before ``rst_n``.
+
+An NCO load with timestamp ``T`` changes ``phi[T + 1]`` onwards, so the first
+transmit sample rotated with the new frequency is the one presented at
+``T + 16``. The phase stays continuous on transmit as on receive.
+
+Spreading and transmit gain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let ``c`` be the coefficients, and ``M`` and ``G`` the ``TX_MANT`` and
+``TX_SHIFT`` of the bank that is the transmit bank of beam ``b`` at tag
+``n`` (the same bank for every tap). For element ``e``:
+
+.. code-block:: text
+
+   p[b][e] = sum over k < N_TAP of  c[b][e][k] * u_b[n - k]
+   s[b][e] = (p[b][e] * M + 2^(G-1)) >> G     for G > 0
+   s[b][e] =  p[b][e] * M                     for G = 0
+   z_e     = sat18(sum over b < N_BEAM of s[b][e])
+
+The complex product is ``(ui + j uq)(ci + j cq)`` without conjugation, and
+every sum is exact. ``M`` is unsigned (0 to 255), so ``M = 128`` with
+``G = 7`` is unity, the reset value. ``sat18`` limits each part to -131072 to
+131071. ``u_b[n - k]`` is the pre-rotated sample presented ``k`` cycles
+earlier, and it is zero for a cycle in which no sample was taken.
+
+At unity gain a coefficient of 1 passes the beam unchanged, so you normally
+store coefficients with their fraction bits and set ``G`` to remove them.
+For coefficients with 17 fraction bits and a gain of ``g`` (0.5 to about 2),
+use ``G = 24`` and ``M = round(128 g)``.
+
+Calibration and output
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each element has an 18-bit complex calibration coefficient ``TX_CAL_I[e]``,
+``TX_CAL_Q[e]`` with 16 fraction bits (65536 is unity and the reset value of
+``TX_CAL_I``):
+
+.. code-block:: text
+
+   yi = zi * TX_CAL_I[e] - zq * TX_CAL_Q[e]
+   yq = zi * TX_CAL_Q[e] + zq * TX_CAL_I[e]
+   out_i = sat16((yi + 2^15) >> 16),  out_q = sat16((yq + 2^15) >> 16)
+
+``sat16`` limits to -32768 to 32767. The sample presented at ``n`` leaves
+every element port in cycle ``n + L_TX`` with ``m_elem_tvalid`` high, exactly
+when ``s_tx_tready`` was high at ``n``. All elements are valid together.
+``m_elem_tdata`` carries no meaning while ``m_elem_tvalid`` is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Meaning
+   * - ``L_TX``
+     - 25
+     - Transmit latency from ``s_tx`` to ``m_elem``, every build, also in
+       ``CAP1.L_TX``
+   * - Rotation lag
+     - 15
+     - The sample presented at ``n`` uses ``phi[n - 15]``
+
+The latency does not change with swaps, NCO loads, map changes, handovers or
+settings.
+
+Timed changes
+~~~~~~~~~~~~~
+
+A bank swap or a map change with timestamp ``T`` lands on the transmit sample
+presented at ``T``. From that sample on, the swapped beam uses the new bank's
+coefficients for every tap (including the taps of samples presented before
+``T``) and the new bank's transmit gain, and the new map decides both the
+routing of the ports and which ports can underflow. Samples presented before
+``T`` use the old bank and map throughout. A swap and a map change with one
+timestamp switch on the same transmit sample, and each is in step with the
+receive path, which switches on the element sample tagged ``T``.
+
+``BEAM_CFG.TX_CONJ``, ``TX_CAL_I`` and ``TX_CAL_Q`` are static settings.
+Samples presented in the cycle in which ``BVALID`` of their write rises, or
+later, use the new value, and samples up to ``L_TX`` cycles older may use
+either.
+
+Transmit gain registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The transmit gain of each bank sits beside the receive output shift in
+``SHIFT0`` and ``SHIFT1`` of the beam, and follows the same shadow rule:
+writes reach only the shadow of a beam in the free state, and any other write
+gets ``SLVERR`` and changes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x10
+     - ``SHIFT0``
+     - RW, shadow rule
+     - 0x00800700
+     - 4:0 ``SHIFT`` of bank 0, 12:8 ``TX_SHIFT``, 23:16 ``TX_MANT``
+   * - 0x14
+     - ``SHIFT1``
+     - RW, shadow rule
+     - 0x00800700
+     - the same for bank 1
+
+Each field is written when the ``WSTRB`` bit of its byte is set, so you can
+write the receive shift and the transmit gain together or separately. The
+coefficient generator writes all three fields of the shadow at once before it
+marks the shadow ready. Reads always return the stored values of both banks.
+
+Resets
+~~~~~~
+
+``rst_n`` drops ``s_tx_tready`` and ``m_elem_tvalid``, and the transmit path
+then runs its reset for ``RST_LEN`` cycles, as the receive path does.
+``RESET.TX`` clears the transmit pipeline only. It keeps the registers, the
+coefficients, the shared beam state (master selects, shadow states, beam map)
+and the NCOs, so the receive path and the sequencer go on undisturbed, and
+after the reset both paths use the same bank and map again at once.
+
+For a transmit reset whose first cycle is ``c``, ``s_tx_tready`` is low in
+cycles ``c`` to ``c + RST_LEN - 1``. The ``m_elem`` sample already in the
+output register still leaves in cycle ``c``, and no ``m_elem`` sample appears
+in cycles ``c + 1`` to ``c + RST_LEN + L_TX - 1``. Samples presented from cycle
+``c + RST_LEN`` on produce output as if every sample presented before were
+zero. Clearing ``TX_EN`` drops ``s_tx_tready`` but lets the samples already
+taken leave.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Swap of a beam and a map change with one timestamp
+     - both land on the transmit sample presented at that timestamp
+   * - ``RESET.TX`` during a swap, NCO load or map change
+     - the change lands in the beam state as timed, and the transmit
+       samples presented after the reset use it
+   * - Write of ``SHIFT0`` or ``SHIFT1`` while the generator writes the
+       same shadow
+     - cannot meet, the generator writes a free shadow and software writes
+       to it are refused meanwhile
+   * - Underflow on several ports in one cycle
+     - one ``TX_UNDERFLOW`` event
+
+Training correlator
+-------------------
+
+The training correlator measures each beam on the training sequence that the
+mast sends twice per frame. It has one lane per physical beam. A lane takes a
+training window, correlates the beam's derotated output against the beam's
+training slot at 16 lags, correlates every element at the tracked lag through
+the beam's own Lagrange taps to give the channel vector ``h``, captures 64
+filtered snapshots for the solver, and measures the phase of both sequences
+and the residual frequency between them. The results stay in registers until
+the lane's next window replaces them.
+
+Training slots
+~~~~~~~~~~~~~~
+
+The training RAM holds four slots of 256 complex samples. You write and read
+them through the window at 0x2000, one sample per word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Contents
+   * - 0x2000 + 0x400 s + 4 k
+     - slot ``s`` (0 to 3), sample ``k`` (0 to 255): bits 15:0 ``I``, 31:16
+       ``Q``, two's complement
+
+``WSTRB`` is honoured, so a write replaces only the strobed bytes (the
+correlator reads the word, merges the bytes and writes it back). The
+contents are kept by every soft reset and are unknown after power-up. A
+window reads sample ``k`` of its slot as ``s[k]`` for ``0 <= k < LEN`` and
+uses ``s[k] = 0`` for every other ``k``.
+
+A lane reads its slot for ``LEN`` consecutive cycles in each sequence, and
+these reads have priority. A register access that meets them waits, so an
+access to a slot in use takes at most ``LEN + 4`` cycles longer than one to
+an idle slot. Do not write a slot while a window uses it. A write between
+the two sequences of a window changes the reference of the second sequence.
+
+Windows
+~~~~~~~
+
+A window is requested for a physical beam ``b`` with a start tag ``T0``, a
+slot and optionally a new tracked lag. In manual mode (``CTRL.AUTO`` 0) the
+window timer below makes the requests, and in automatic mode the handover
+scheduler does. When the request is taken, the lane latches:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value for the window
+   * - ``L``
+     - ``TRAIN_CFG.LEN`` of the beam (1 to 256)
+   * - ``D``
+     - ``max(TRAIN_CFG.STRIDE, 4)``, the snapshot stride
+   * - ``SP``
+     - ``max(TRAIN_SPACING, L + 64)``, the spacing of the second sequence
+   * - ``lag``
+     - the tracked lag (the request's lag when it sets one)
+   * - ``Lt[e][j]``
+     - the beam's Lagrange taps for element ``e`` and tap ``j``, Q2.16
+   * - slot
+     - the request's slot
+
+Settings written later apply to the next window. A request that sets a lag
+loads the tracked lag when it is taken, even if the window is dropped later.
+The register block refuses (``SLVERR``, no change) a ``TRAIN_CFG`` write that
+would leave ``LEN`` at 0 or above 256, or ``STRIDE`` below 4, so ``D`` is
+``STRIDE`` in practice. A request is judged in the cycle it is taken, in this
+order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - ``RESET.CTL`` running
+     - the request is not taken (``treq_ready`` low)
+   * - the beam's lane has a window open, or ``TRAIN_STAT.BUSY`` is set
+     - skipped, ``INT_STAT.TRAIN_SKIP`` set
+   * - another lane's open window holds the same slot
+     - refused, ``INT_STAT.SLOT_CONFLICT`` set
+   * - otherwise
+     - taken, ``BUSY`` set
+
+A window is open from the cycle after it is taken until its last result is
+reported. It holds its slot until the last sample of its second sequence has
+been read. A window whose first sample is no longer ahead, because ``T0`` was
+less than ``now + 4`` when it was taken or because a timestamp load moved the
+tags past it, is dropped in the cycle after it is taken (or when the tags
+pass it) and counts as skipped. Such a drop sets ``TRAIN_SKIP`` three
+cycles after the request is taken, a judged skip or refusal one cycle after.
+Two skips in one cycle give one event.
+
+``BUSY`` (``train_busy``) stays set from the window until the beam's result
+has been used: after the window's ``res_valid``, it clears when a swap of
+the beam is applied or when the beam's shadow goes from ready to free
+(``SHADOW_CTRL.DISCARD``, a discard by the scheduler). It also clears when
+the window is dropped and on ``RESET.CTL``.
+
+Tags and samples
+^^^^^^^^^^^^^^^^
+
+``x_e[t]`` is the aligned element sample of tag ``t`` as in Element ingest,
+and ``r_b[t]`` is the rotator output of physical beam ``b`` for tag ``t`` (the
+sample before the beam map). A sample counts as zero when it is invalid,
+including every sample that arrives while the receive path is in reset. A
+lane keeps running through a receive reset and uses those zeros. Tags are
+counted from ``T0``, sample by sample, so a timestamp load during an open
+window does not move it: the second sequence starts ``SP`` samples after the
+first whatever the tags do. A load only decides whether an armed window's
+first sample is still ahead. While a load is pending, and until its new tags
+reach the correlator, an armed window is not judged passed, so a window
+requested in the new time base before a backward load waits for its tag.
+
+A window uses these tags:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Use
+     - Tags
+   * - beam correlation, first sequence
+     - ``r_b`` at ``T0`` to ``T0 + L + 14``
+   * - beam correlation, second sequence
+     - ``r_b`` at ``T0 + SP`` to ``T0 + SP + L + 14``
+   * - channel vector
+     - ``x_e`` at ``T0 + lag - N_TAP + 1`` to ``T0 + lag + L - 1``
+   * - snapshots
+     - ``x_e`` at ``T0 + n D - j`` for ``n < 64`` and ``j < N_TAP``
+   * - reference phase
+     - the NCO phase of tag ``T0 + p`` (``p`` the first sequence's peak)
+
+Beam correlation and peak
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each sequence ``q`` (1 or 2) with start ``Tq`` (``T1 = T0``, ``T2 = T0 + SP``)
+and each lag ``l`` from 0 to 15:
+
+.. code-block:: text
+
+   C[l] = sum over k < L of  r_b[Tq + l + k] * conj(s[k])
+   ci = sum (ri si + rq sq),   cq = sum (rq si - ri sq)     exact
+
+The peak test works on a block-scaled copy. With ``ones(v) = v`` for
+``v >= 0`` and ``-v - 1`` for ``v < 0``:
+
+.. code-block:: text
+
+   M    = OR over l of ( ones(ci[l]) | ones(cq[l]) )
+   B    = bit length of M (0 when M = 0)
+   S    = max(B - 17, 0)
+   a[l] = ci[l] >> S,  b[l] = cq[l] >> S                arithmetic shift
+   P[l] = a[l]^2 + b[l]^2
+   p    = the smallest l with P[l] = max over l of P[l]
+   Psum = sum over l of P[l]
+
+The first sequence's peak ``p`` is reported as ``TRAIN_STAT.PEAK``. It passes
+its detection test when
+
+.. code-block:: text
+
+   P[p] > 0  and  256 * P[p] >= PEAK_THRESH * Psum
+
+that is, when the peak is at least ``PEAK_THRESH / 16`` times the mean over
+the 16 lags. ``TRAIN_STAT.DETECT`` shows the outcome, and only a detected
+peak moves the tracked lag (``TRAIN_STAT.LAG``) to ``p``. The second
+sequence has no detection test and does not move the lag.
+
+Phases and residual frequency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``PHI_MEAS`` holds ``phi_meas1`` in bits 15:0 and ``phi_meas2`` in bits 31:16.
+``phi_meas1`` is the angle of ``(a[p], b[p])`` of the first sequence and
+``phi_meas2`` the angle of ``(a[p], b[p])`` of the second sequence, with its
+own scale ``S`` but the first sequence's ``p``. Angles are in turns times
+2^16, modulo 2^16. Each is within 1 of ``round(atan2(b, a) * 2^16 / 2 pi)``
+modulo 2^16, and is 0 when ``a`` and ``b`` are both zero.
+
+``THETA_REF`` is ``phi_b[T0 + p]``, the 32-bit NCO phase that derotated the
+beam sample of tag ``T0 + p``. The reference sample of the window is
+therefore the first sample of the first sequence at the peak lag.
+
+``RESID_FREQ`` is the phase advance between the sequences per sample, in
+frequency-word units (fs / 2^32), computed with the shared reciprocal:
+
+.. code-block:: text
+
+   delta = ((phi_meas2 - phi_meas1 + 2^15) mod 2^16) - 2^15
+   E     = bit length of SP
+   N     = SP << (24 - E)  when E <= 24,  SP >> (E - 24)  otherwise
+   R     = floor(2^47 / N)
+   RESID_FREQ = (delta * R + 2^(E + 6)) >> (E + 7)       arithmetic shift
+
+It approximates ``delta * 2^16 / SP`` within 3 and is unambiguous for
+residuals below ``fs / (2 SP)`` (25 kHz at the reset spacing of 8000).
+
+Channel vector
+~~~~~~~~~~~~~~
+
+The channel vector is correlated from the same Lagrange-filtered element
+signals that form the snapshots, so ``h`` and the covariance see the same
+filter. With the taps ``Lt`` latched at the window:
+
+.. code-block:: text
+
+   G[e][m] = sum over k < L of  x_e[T0 + m + k] * conj(s[k])       exact
+   V[e]    = sum over j < N_TAP of  Lt[e][j] * G[e][lag - j]          exact
+
+so ``V[e] / 2^16 = sum over k of xf_e[T0 + lag + k] * conj(s[k])`` with
+``xf_e[t] = sum over j of Lt[e][j] x_e[t - j] / 2^16``, the filtered element
+signal at the scale of the element samples. ``h`` has a 24-bit mantissa per
+part and one exponent per beam:
+
+.. code-block:: text
+
+   B     = bit length of ( OR over e of ones(Re V[e]) | ones(Im V[e]) )
+   S     = B - 23                              may be negative
+   m     = V * 2^-S                            for S <= 0, exact
+   m     = (V + 2^(S-1)) >> S                  for S > 0
+   h_mant = m limited to -2^23 .. 2^23 - 1     each part
+   h_exp  = S - 16
+
+so ``h[e] = h_mant[e] * 2^h_exp``. ``TRAIN_STAT.H_EXP`` shows ``h_exp`` as
+8-bit two's complement (-39 when every ``V`` is zero). You read the
+mantissas at 0x3000 + 0x100 b + 8 e (``I``) and + 4 (``Q``), sign-extended to
+32 bits, in the window of channel vectors and weights that the adaptive
+register block serves.
+
+Snapshots and energies
+~~~~~~~~~~~~~~~~~~~~~~
+
+Snapshot ``n`` (0 to 63) is taken at tag ``t_n = T0 + n D``. Its element ``e``
+is the filtered sample, rounded to 16 bits:
+
+.. code-block:: text
+
+   yi = sat16((sum over j of Lt[e][j] * xi_e[t_n - j] + 2^15) >> 16)
+   yq = sat16((sum over j of Lt[e][j] * xq_e[t_n - j] + 2^15) >> 16)
+
+``sat16`` limits to -32768 to 32767. The energies that the solver uses are
+
+.. code-block:: text
+
+   snap_energy = sum over n < 64, e < N_ELEM of  yi^2 + yq^2
+   e_ref       = L * sum over k < L of  si[k]^2 + sq[k]^2
+
+You read snapshot element ``e`` of snapshot ``n`` of beam ``b`` at
+0x8000 + 0x2000 b + 0x80 n + 4 e, with ``I`` in bits 15:0 and ``Q`` in bits
+31:16. A write to this window returns ``SLVERR`` and changes nothing, and so
+does any access with ``b >= N_BEAM`` or ``e >= N_ELEM``. The snapshot RAM of
+a beam is written by its lane (one row per snapshot) and read by the solver,
+and both have priority over a register read. A read waits while the lane
+writes or the solver reads that beam's RAM, so it is delayed by at most two
+cycles plus the length of the solver's run of consecutive reads of the beam.
+A read during a window returns the row as last written, old or new.
+
+Results and their timing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Results are reported on two events, one cycle each. Each result register
+changes when its own part of the work ends, and ``res_valid`` follows the
+last part of the first sequence: the peak, ``DETECT``, the tracked lag,
+``THETA_REF``, ``phi_meas1``, ``h``, ``H_EXP``, ``e_ref`` and
+``snap_energy``. ``phi_meas2`` and ``RESID_FREQ`` are complete with
+``meas_valid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Meaning
+     - Cycle (value of ``now``, no timestamp load in between)
+   * - ``res_valid``
+     - every result of the first sequence and the snapshots are complete
+     - the latest of ``T0 + lag + L + 2 N_ELEM + 20`` (channel vector),
+       ``T0 + L + 86`` (peak and phase) and ``T0 + 63 D + 21`` (last
+       snapshot)
+   * - ``meas_valid``
+     - both phases and the residual frequency are complete
+     - ``T0 + SP + L + 89``
+
+Each event of one kind is reported in its own cycle. When several lanes
+finish in the same cycle the lowest beam goes first and the others follow
+one cycle apart. The last element sample of the channel vector (tag
+``T0 + lag + L - 1``) reaches the correlator when ``now`` is
+``T0 + lag + L + 6``, and the last beam sample (tag ``T0 + L + 14``) when
+``now`` is ``T0 + L + 40``. The work after them takes ``2 N_ELEM + 14`` and
+46 cycles, so 46 cycles at 16 elements and 78 at 32. ``res_valid`` waits for
+the last snapshot when ``63 D`` is longer.
+
+After ``rst_n`` every result reads 0 and the tracked lag is 0. A write to
+``TRAIN_CFG`` that strobes the ``LAG`` field sets the tracked lag at once, and
+a window's detected peak can move it later. ``RESET.CTL`` closes every window
+without reporting it, clears ``BUSY`` and loads each tracked lag from
+``TRAIN_CFG.LAG``. Results of earlier windows keep their values, and so do
+the training slots and the snapshot RAMs.
+
+Manual window timer
+~~~~~~~~~~~~~~~~~~~
+
+While ``CTRL.AUTO`` is 0, every beam with ``TRAIN_CFG.EN`` asks for one
+window per frame. At a frame boundary ``B`` (the cycle after it, when the time
+base's ``frame_boundary`` is high and ``frame_last`` is ``B``) the timer notes
+a request for each such beam, with
+
+.. code-block:: text
+
+   T0   = B + TRAIN_OFFSET[b]          TRAIN_OFFSET unsigned
+   slot = BEAM_CFG.TRAIN_SLOT[b]
+
+and no lag load. It presents them one per cycle, lowest beam first. The first
+is presented in the cycle where ``now`` is ``B + 3``, and each is held until
+it is taken. Keep ``TRAIN_OFFSET`` at 10 or more, so that every beam's window
+is still ahead when its request is taken. A boundary
+that comes while requests are still waiting replaces them, and a change to
+``CTRL.AUTO`` or ``RESET.CTL`` drops them.
+
+Interrupt events
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``INT_STAT`` bit
+     - Set by the correlator when
+   * - 8 ``TRAIN_SKIP``
+     - a window is skipped or dropped
+   * - 9 ``SLOT_CONFLICT``
+     - a window is refused because its slot is held by another lane
+
+RAM mapping
+~~~~~~~~~~~
+
+The RAM wrappers keep arrays of 4,096 bits or fewer in flip-flops and map
+larger ones to ASAP7 macros, tiled in width and depth. The read data appears
+in the cycle after the read and holds until the next read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Depth
+     - Macro
+   * - single port
+     - up to 64
+     - ``fakeram7_64x256``
+   * - single port
+     - 65 to 128
+     - ``fakeram7_128x64``
+   * - single port
+     - 129 to 256, width up to 32
+     - ``fakeram7_256x32``
+   * - single port
+     - 129 to 256, wider
+     - ``fakeram_256x128``
+   * - single port
+     - over 256
+     - ``fakeram7_2048x39``
+   * - 1R1W
+     - up to 32
+     - ``fakeregfile_32x46``
+   * - 1R1W
+     - 33 to 64
+     - ``fakeregfile_64x64``
+   * - 1R1W
+     - over 64
+     - ``fakeregfile_128x64``
+
+A single-port write leaves the read data unchanged. A 1R1W read of the
+address written in the same cycle returns the old word. The correlator uses
+one ``fakeram7_256x32`` per training slot and, per beam, a 64-row snapshot
+RAM of ``32 N_ELEM`` bits (two ``fakeram7_64x256`` at 16 elements, one at 4
+to 8 elements, four at 32).
+
+Weight solver
 -------------
 
-The correlator, solver, coefficient generator, tracker, geometry predictor
-and handover scheduler are not built yet. The rules below bind them.
+The weight solver turns each beam's training result into MVDR weights. When
+the correlator reports that a beam's snapshots, channel vector and energies
+are complete, the solver forms the loaded sample covariance from the 64
+snapshots, solves for the weights that pass the channel vector with unit gain
+and minimize the output power, and reports them with a shared exponent. When
+the training is weak or the solution cannot be represented, it reports a
+fallback instead, and the coefficient generator then uses the steering vector.
 
-- The channel vector is correlated from the same Lagrange-filtered element
-  signals as the snapshots (at ``N_TAP`` adjacent lags combined with the
-  beam's taps), so that the covariance and the channel vector see the same
-  filter.
-- Masts send two training sequences per frame, ``TRAIN_SPACING`` samples
-  apart. The residual frequency is acquired from their phase difference and
-  averaged until it is inside the phase loop's unambiguous range, and only
-  then does the once-per-frame phase loop take over.
-- Between trainings, the generator re-steers the held weights by the
-  predicted change of the steering vector, and queues these swaps at a rate
-  set by the predicted angular speed, not only on frame boundaries.
-- A swap refused by the queue lets the scheduler discard the ready shadow,
-  so the generator can write the next result.
+Up to ``N_BEAM`` beams are solved at once. A beam's result is reported once
+for each training result of that beam.
 
-Navigation records
+Arithmetic
+~~~~~~~~~~
+
+Snapshot ``n`` (0 to 63) of a beam is the complex vector ``x_n`` of the
+snapshot RAM row ``n``, with element ``e`` in-phase in bits 15:0 and
+quadrature in bits 31:16, both two's complement integers. The channel vector
+is ``h_e = (hI_e + j hQ_e) * 2^H_EXP``, where ``hI_e`` and ``hQ_e`` are the
+24-bit two's complement mantissas of the channel vector window and
+``TRAIN_STAT.H_EXP`` is signed. ``E`` is the snapshot energy and ``E_ref`` the
+reference energy that the correlator reports with the same result, both
+unsigned integers in snapshot units. The solver computes
+
+.. code-block:: text
+
+   R   = (1/64) * sum over n of x_n x_n^H
+   d   = (LOAD / 2^12) * (E / 64) / N_ELEM
+   u   = (R + d I)^-1 h
+   q   = h^H u
+   w   = u / q
+
+``E`` is the sum of ``|x_n,e|^2`` over every snapshot and element, so
+``E / 64`` is the trace of ``R``. The weights satisfy ``w^H h = 1``.
+
+Training is weak when ``q < (Q_THRESH / 2^16) * E_ref``. The solver falls
+back, and reports no weights, in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Condition
+     - ``WEAK``
+   * - weak training
+     - ``q < (Q_THRESH / 2^16) * E_ref``
+     - 1
+   * - non-positive ``q``
+     - ``q = 0``, which happens when every channel vector mantissa is 0,
+       and the threshold is 0
+     - 0
+   * - exponent range
+     - ``E = 0``, a zero diagonal of the loaded triangle (possible only with
+       ``LOAD = 0``), an intermediate vector that overflows its bound
+       (possible only with ``LOAD = 0``), or ``W_EXP`` outside -128 to 127
+     - 0
+
+Because ``R + d I`` is positive definite whenever ``d > 0``, ``q`` is never
+negative. Weakness is judged first, so a weak and unrepresentable result
+reports ``WEAK`` = 1, and a zero channel vector with a positive threshold is
+weak. The non-positive cause is therefore seen only with ``Q_THRESH`` or
+``E_ref`` at 0. The weak test compares the solver's own value of ``q``,
+which carries the error bound given below, exactly against
+``Q_THRESH * E_ref``, so a case whose true ``q`` lies within that bound of
+the threshold may go either way.
+
+Settings
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Field
+     - Format
+     - Meaning
+   * - ``LOAD``
+     - 15:0
+     - unsigned, 12 fraction bits
+     - diagonal loading relative to the mean element power, reset value
+       0x0010 (1/256)
+   * - ``Q_THRESH``
+     - 15:0
+     - unsigned, 16 fraction bits
+     - weak threshold relative to ``E_ref``, reset value 0x1000 (1/16)
+
+The solver samples both settings when it takes a beam's result. A change
+while a beam is being solved takes effect for that beam's next result.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Field
+     - Meaning
+   * - ``TRAIN_STAT``
+     - 9 ``WEAK``
+     - the last result of the beam was weak
+   * - ``TRAIN_STAT``
+     - 10 ``FALLBACK``
+     - the last result of the beam fell back to the steering vector
+   * - ``TRAIN_STAT``
+     - 31:24 ``W_EXP``
+     - signed shared exponent of the beam's weights
+   * - weights window
+     - 0x3400 + 0x100 b + 8 e, 0x3404 + 0x100 b + 8 e
+     - in-phase and quadrature mantissa of weight ``e`` of beam ``b``,
+       sign-extended from 24 bits
+
+Weight ``e`` of beam ``b`` is ``w_e = (wI_e + j wQ_e) * 2^W_EXP``. For an
+adaptive result the largest of every ``|wI_e|`` and ``|wQ_e|`` lies between
+2^20 and 2^22, so no mantissa reaches the 24-bit limits. On a fallback every
+mantissa and ``W_EXP`` read 0. ``WEAK``, ``FALLBACK``, ``W_EXP`` and the
+weights of a beam change together, in the cycle the result is reported, and
+hold until the beam's next result. After ``rst_n`` they read 0.
+
+Because ``W_EXP`` holds 8 bits, weights whose largest part is below about
+2^-108 or above 2^149 cannot be represented. A channel exponent near its
+upper limit (``H_EXP`` = 127 with full-scale mantissas) therefore falls back,
+while the lower limit (``H_EXP`` = -128) still gives adaptive weights.
+
+Each result with ``WEAK`` = 1 raises the ``WEAK_TRAIN`` event, and each
+fallback raises the ``FALLBACK`` event, so a weak result raises both.
+
+Accuracy
+~~~~~~~~
+
+The solver works in block floating point with 24-bit mantissas. The
+snapshots and the loaded triangle of a beam share one exponent, chosen from
+``E`` and ``LOAD`` so that no triangle entry can overflow. The intermediate
+vectors of the two triangular solves carry one exponent per element, so their
+precision does not depend on how far the loading bounds their size, and the
+weights share one exponent again. The solver is designed for a relative
+weight error
+
+.. code-block:: text
+
+   || w_solver - w_ref || / || w_ref ||  <=  2^-10
+
+against a float64 evaluation of the formulas above on the same snapshots,
+channel vector, ``LOAD`` and ``N_ELEM``, for ``LOAD`` from its reset value
+2^-8 up. The same bound holds for ``q``. Below 2^-8 the error grows as the
+loading falls, because the triangle's condition number grows: at 2^-12
+(register value 1), 32 elements and three 31 dB interferers it reaches
+2^-9.7. With ``LOAD`` = 0 the covariance must be full rank, the bound does
+not hold, and an ill-conditioned covariance falls back for the exponent
+range.
+
+The solver's own testbench measured relative errors from 2^-18.8 to 2^-10.7
+with ``LOAD`` at its reset value, over random covariances at 4, 8, 16, 23 and
+32 elements, a dead element, a saturating 40 dB interferer and three 30 dB
+interferers. The largest errors come from the 24-bit triangle at 32 elements
+with three 30 dB interferers.
+
+The bound keeps the output SINR within 0.5 dB of the float64 MVDR. A weight
+error ``dw`` leaks an interferer of power ``P_i`` into the output with the
+power ``|dw^H a_i|^2 P_i``, where ``a_i`` is the interferer's array response,
+against a noise output of about ``||w||^2 sigma^2``. With ``||dw|| <= 2^-10
+||w||`` and ``|a_i|^2 = N_ELEM`` the leak is at most ``N_ELEM * INR * 2^-20``
+of the noise output, which is 0.13 dB at 32 elements and 30 dB total INR.
+
+Latency
+~~~~~~~
+
+The triangle of a beam is built in steps of ``P`` cycles on ``E`` cell
+engines. A beam joins at the first step boundary after its snapshot row 0 has
+been fetched, and it needs ``64 + 2 (N_ELEM - 1)`` steps. The solves and the
+normalization follow. The time from ``res_valid`` to ``sol_valid`` therefore
+varies by up to one step with the phase of the arrival. The figures below
+were measured with results that arrive in consecutive cycles, and count from
+the first ``res_valid`` to the last ``sol_valid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``N_ELEM``
+     - ``E``
+     - ``P`` (``N_BEAM`` = 4)
+     - One beam, cycles
+     - Four beams, cycles
+   * - 4
+     - 1
+     - 57
+     - 4,335
+     - 4,383
+   * - 16
+     - 8
+     - 68
+     - 7,311
+     - 7,823
+   * - 23
+     - 32
+     - 57
+     -
+     - 7,647
+   * - 32
+     - 32
+     - 68
+     - 9,951
+     - 10,482
+
+``E`` is the smallest power of two not below ``N_ELEM (N_ELEM + 1) / 34``, so
+that each engine holds about 17 cells of every beam's triangle, and
+``P`` is the larger of 57 and ``N_BEAM`` times the cells per engine. The
+solver's share of the 12,800-cycle budget from the last training sample to
+ready weights is 10,500 cycles, which the four measured sizes meet.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - a training result of a beam whose previous result is still being
+       solved
+     - ignored (the correlator never sends one)
+   * - a training result during a control-plane soft reset
+     - dropped, no result is reported for it
+   * - results of several beams ready in one cycle
+     - reported one per cycle, in an order that is free
+
+Soft reset
+~~~~~~~~~~
+
+A control-plane soft reset clears every queued and running solve, and no
+result is reported for them. ``TRAIN_STAT`` and the weights window keep the
+last reported result. A training result that arrives during the reset is
+dropped.
+
+Reciprocal unit
+~~~~~~~~~~~~~~~
+
+The solver, the correlator and the geometry predictor share one reciprocal
+primitive, ``lsbf_recip``, with a parameter ``W`` (24 in the solver). It
+takes one input per cycle and returns ``floor(2^(2W-1) / v)`` for every
+input ``v`` from 2^(W-1) to 2^W - 1, a value from 2^(W-1) + 1 to 2^W, exactly
+``LATENCY = W + 1`` cycles later (25 cycles at ``W`` = 24). Other inputs
+give an unspecified value. Only the valid bits are reset.
+
+Coefficient generator
+---------------------
+
+The coefficient generator turns each beam's weights and direction into the
+``N_ELEM x N_TAP`` coefficients of a shadow bank. It forms the steering
+vector and the fractional delay of every element from the beam's direction
+cosines, builds Lagrange interpolation taps for those delays, multiplies them
+by the weights, rotates the result to keep the beam's output phase, and
+normalizes it to the 18-bit coefficient range. It then writes the beam's
+shadow bank, the bank's receive shift and transmit gain, and marks the shadow
+ready. A bank swap, queued by you or by the handover scheduler, makes the new
+coefficients active.
+
+Settings
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Offset
+     - Fields
+     - Reset
+     - Meaning
+   * - ``DIR``
+     - beam 0x24
+     - 15:0 ``U``, 31:16 ``V``
+     - 0
+     - direction cosines of the beam in the array frame, signed Q1.14
+   * - ``CARRIER``
+     - beam 0x28
+     - 15:0
+     - 0x4000
+     - carrier over the reference frequency ``fc / f_ref``, unsigned Q2.14
+   * - ``TRAIN_CFG``
+     - beam 0x20
+     - 25 ``STEER``
+     - 0
+     - use the steering vector instead of the solver's weights
+   * - ``TRAIN_CTRL``
+     - beam 0x2C
+     - 0 ``RESTEER``
+     - 0
+     - write 1 to request a re-steer of the beam, reads 0
+   * - ``POS``
+     - element 0x24
+     - 15:0 ``X``, 31:16 ``Y``
+     - ``X = 2048 e - 1024 (N_ELEM - 1)``, ``Y = 0``
+     - element position in reference wavelengths, signed Q4.12. The reset
+       value places a line of elements half a wavelength apart, centred on
+       the origin.
+   * - ``FS_REF``
+     - global 0xAC
+     - 23:0
+     - 0x03A83B
+     - sample rate over the reference frequency ``fs / f_ref``, unsigned
+       Q0.24 (400 MHz at 28 GHz)
+   * - ``TX_LEVEL``
+     - global 0xA8
+     - 15:0
+     - 0x4000
+     - per-element transmit gain, unsigned Q2.14
+   * - ``SHIFT0``, ``SHIFT1``
+     - beam 0x10, 0x14
+     - 12:8 ``TX_SHIFT``, 23:16 ``TX_MANT``
+     - 0
+     - transmit gain of the bank, written by the generator with the receive
+       shift in 4:0
+   * - ``INT_STAT``
+     - global 0x20
+     - 17 ``WEIGHTS_READY``
+     - 0
+     - set each time the generator marks a shadow ready
+
+A beam in automatic mode takes its direction cosines and carrier ratio from
+the geometry predictor instead of ``DIR`` and ``CARRIER``, and its re-steer
+requests from the handover scheduler. The generator samples the direction,
+carrier ratio and ``STEER`` of a beam once, when it starts a run for it.
+``POS``, ``FS_REF`` and ``TX_LEVEL`` are static settings. Change them only
+while the generator is idle, or the run in progress may use either value.
+
+Runs
+~~~~
+
+The generator works on one beam at a time. A run is started by one of two
+requests:
+
+- A training result. The solver's weights of the beam, its fallback flag,
+  and the correlator's ``theta_ref`` and ``phi_meas1`` of the beam are
+  captured when the result arrives, and the run is pending until it starts.
+- A re-steer request (``TRAIN_CTRL.RESTEER`` or the scheduler). It recomputes
+  the beam's coefficients for its current direction from the weights of its
+  last training.
+
+A pending run of beam ``b`` starts when the generator is idle and the shadow
+of ``b`` is free. Pending training results start before pending re-steers,
+and among requests of one kind the lowest beam index starts first. While a
+training result waits for its shadow to become free, the generator does not
+hold the shadow, so you can still discard it or let its queued swap apply.
+A re-steer request that arrives while the beam's shadow is not free, while
+the generator is running that beam, or while a training result of the beam
+is pending, is dropped. A pending re-steer is also dropped when a training
+result of the same beam starts first, and when the shadow is no longer free
+when its turn comes. A new training result of a beam replaces a pending one
+of the same beam, and aborts a run of that beam in progress, which then
+starts again with the new weights.
+
+During a run, register writes to the beam's shadow coefficients and shifts
+are refused with ``SLVERR``. The run writes every coefficient of the beam's shadow
+bank once, in the order element 0 tap 0, element 0 tap 1, and so on, then
+the receive shift, ``TX_SHIFT`` and ``TX_MANT`` of that bank in one cycle,
+and marks the shadow ready in the next cycle. ``INT_STAT.WEIGHTS_READY`` is
+set in the same cycle.
+
+If the shadow leaves the free state during a run (you mark it ready through
+``SHADOW_CTRL``), the run stops at once and writes nothing more. A training
+run then stays pending and starts again from the beginning once the shadow
+is free again. A re-steer run is dropped. The shadow then holds a mixture of
+your coefficients and the generator's, so do not mark a shadow ready while
+the generator is busy with it.
+
+A control-plane reset (``RESET.CTL``) drops every pending request and every
+run in progress, and returns the generator to its state after ``rst_n``: the
+held weights, the training direction and the held rotation are cleared, and
+the Lagrange taps offered to the correlator return to those of zero delay.
+
+A run begins at the earliest in the second cycle after its request, and
+never in the cycle after a training result arrives. It takes exactly
+``2 N_ELEM N_TAP + N_ELEM + 109`` cycles from its first cycle to its ready
+mark. At the default size a run takes 221 cycles, so four results that
+arrive together are all ready 892 cycles after the first one arrives.
+
+Weights and rotation
+~~~~~~~~~~~~~~~~~~~~
+
+For a run of beam ``b`` the generator uses the weight vector ``w`` and the
+rotation ``rot`` (in turns) below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Weights ``w``
+     - Rotation ``rot``
+   * - training result, adaptive (no fallback, ``STEER`` = 0)
+     - the solver's ``w``
+     - ``theta_ref / 2^32 + phi_meas1 / 2^16 - arg(w^H h) / 2 pi``
+   * - training result with fallback or ``STEER`` = 1
+     - ``a / N_ELEM``
+     - the same formula with this ``w``
+   * - re-steer after an adaptive training
+     - ``w_e a_e conj(a0_e)``, ``w`` and ``a0`` of the training
+     - held from the training
+   * - re-steer after a fallback or steering training, or with ``STEER`` = 1
+     - ``a / N_ELEM``
+     - held from the training
+   * - re-steer before any training
+     - ``a / N_ELEM``
+     - 0
+
+``a`` is the steering vector of the direction sampled at the start of the
+run and ``a0`` that of the last training run. ``h`` is the beam's channel
+vector from the correlator, read during the run, and ``arg(0)`` is taken as
+0. ``theta_ref`` enters rounded to 24 bits. The exponents ``w_exp`` and
+``h_exp`` do not enter, because the normalization below removes every common
+scale.
+
+Steering phase and element delay (bit-exact)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following integers are exact. ``X``, ``Y``, ``U``, ``V`` are the signed
+register values, ``C`` the unsigned ``CARRIER`` and ``F`` the unsigned
+``FS_REF``. ``>>`` is an arithmetic shift (rounding toward minus infinity).
+
+.. code-block:: text
+
+   p_e   = X_e * U + Y_e * V                       path, 2^-26 wavelengths
+   phi_e = ((p_e * C + 2^15) >> 16) mod 2^24        carrier phase, 2^-24 turns
+   d_e   = clamp((p_e * F + 2^33) >> 34, -2^15, 2^15)   delay, 2^-16 samples
+
+The steering vector is ``a_e = exp(j 2 pi phi_e / 2^24)``, so a plane wave
+from ``(U, V)`` reaches element ``e`` earlier than the array origin by
+``p_e`` wavelengths. The element delay is limited to half a sample either
+way, which keeps every tap within plus or minus 1 and the interpolation on
+its most accurate interval. A beam whose elements need more than half a
+sample of delay is steered in phase correctly but loses the excess delay
+(beam squint).
+
+Lagrange taps (bit-exact)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Element ``e`` is delayed by ``D0 + d_e / 2^16`` samples, ``D0 = (N_TAP - 1) / 2``,
+so the beam's own delay is ``D0``. With ``N = N_TAP`` and the delay in units
+of 2^-16, ``D = d_e + (N - 1) * 2^15``, tap ``k`` is computed as
+
+.. code-block:: text
+
+   t   = C_k = sign(q_k) * floor(2^20 / |q_k| + 1/2),  q_k = product over m != k of (k - m)
+   for each m != k in ascending order:
+       t = (t * (D - m * 2^16) + 2^15) >> 16
+   L_k = (t + 2^3) >> 4                               Q2.16
+
+For ``N_TAP = 1`` the only tap is ``L_0 = 2^16``. The tap multiplies
+``x_e[t - k]``, so ``L_k`` approximates ``x_e`` delayed by ``D0 + d_e / 2^16``.
+Every ``|L_k|`` is at most 2^16. With ``d_e = 0`` the taps are those
+of zero element delay (for three taps ``0, 65536, 0``, for two taps
+``32768, 32768``).
+
+The correlator receives these taps for every beam on ``lag_taps``. They are
+updated tap by tap as the run writes the coefficients, so after a run they
+equal the taps in the beam's newest shadow. Before a beam's first run, and
+after a control-plane reset, they are the taps of zero delay.
+
+Coefficients
+~~~~~~~~~~~~
+
+The coefficient of element ``e`` and tap ``k`` is
+
+.. code-block:: text
+
+   c[e][k] = g * exp(j 2 pi (rot + eps)) * conj(w_e) * L_k / 2^16 + r[e][k]
+
+where ``g > 0`` is one real scale for the whole bank, ``eps`` one phase error
+for the whole bank with ``|eps| <= 2^-16`` turns, and ``r`` a residual of at
+most 2 LSB in each of the real and imaginary parts. The coefficients are
+not conjugated again by the combiner, so the beam computes
+``conj(w)^T x`` with the fractional delays applied. ``g`` is chosen so that
+the largest ``|Re c|`` or ``|Im c|`` of the bank lies from 2^16 to 2^17 - 1,
+and every part lies within plus or minus (2^17 - 1). The scale, the receive
+shift and the transmit gain depend on rounded intermediate values, so they
+are given as rules on the written bank.
+
+The steering phases and the taps enter exactly as given above. The rotation
+that applies the phases to the weights adds at most ``eps`` and ``r``, so the
+phase of each coefficient follows ``phi_e`` to within about
+``r / |c[e][k]|`` radians.
+
+When every weight is zero the bank is written with zeros, a receive shift of
+0 and a transmit gain of 0.
+
+The error bounds assume weight mantissas whose largest part is at least
+2^16 in magnitude. The solver's normalized mantissas meet this.
+
+Receive shift
+~~~~~~~~~~~~~
+
+Let ``c_e = sum over k of c[e][k]`` be element ``e``'s gain at the band
+centre, ``s`` the receive shift written to the bank and ``a`` the steering
+vector of the run's direction. The generator chooses ``s`` so that the beam's
+gain toward that direction,
+
+.. code-block:: text
+
+   G_rx = | sum over e of c_e * a_e | / 2^s,
+
+lies from 2 to 4: a plane wave of amplitude ``A`` at every element gives a
+combiner output of amplitude ``G_rx A`` and a beam output of about
+``G_rx A / 4``. The bounds hold to within a relative 2^-8. The shift is
+limited to 0 to 31, so a weight vector with a deep null toward its own
+direction can give ``G_rx`` below 2.
+
+Transmit gain
+~~~~~~~~~~~~~
+
+The spreader scales beam ``b``'s partial sum ``p`` for each element as
+``(p * TX_MANT + 2^(TX_SHIFT - 1)) >> TX_SHIFT``, without the rounding term
+when ``TX_SHIFT`` is 0. With the element gains ``c_e`` above, the rms element
+gain of the bank is ``rho = sqrt(sum over e of |c_e|^2 / N_ELEM)``. The
+generator chooses ``TX_MANT`` from 128 to 255 and ``TX_SHIFT`` so that
+
+.. code-block:: text
+
+   rho * TX_MANT / 2^TX_SHIFT = TX_LEVEL / 2^14
+
+within plus or minus 1 %. A beam input of rms amplitude ``A`` then reaches
+each element, before ``TX_CAL``, with an rms amplitude of
+``A TX_LEVEL / 2^14`` over the elements, whatever the weights' scale and so
+however strongly the mast was received. When the rule needs a gain above
+255 the generator writes ``TX_MANT`` 255 and ``TX_SHIFT`` 0. When it needs
+``TX_SHIFT`` above 31 it writes 31 with the mantissa that rule then gives,
+rounded to the nearest integer, which may be below 128. A ``TX_LEVEL`` of 0
+gives a transmit gain of 0.
+
+Phase continuity across a swap
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After a training run the new bank's response to the beam's channel vector
+has the phase that the correlator measured for the old beam at the reference
+sample:
+
+.. code-block:: text
+
+   | arg(sum over e of c_e h_e) / 2 pi - (theta_ref / 2^32 + phi_meas1 / 2^16) |
+       <= 2^-16 + delta / 2 pi  turns (modulo one turn)
+   delta = 3 N_TAP sum over e of |h_e| / | sum over e of c_e h_e |
+
+``delta`` covers the rounding of the coefficients and is below 2^-12 turns
+for any weight vector whose response to ``h`` is not near a null. This holds
+for adaptive and fallback results alike, so the derotated beam output keeps
+its phase across the swap to within this bound plus the correlator's own
+measurement error. That error includes whatever interference and noise the
+old beam passed at the reference sample, so the first swap from a steering
+beam to adaptive weights in strong interference can step by more than the
+later swaps between adaptive beams. A re-steer keeps the rotation of the last
+training, and because it multiplies the weights by ``a conj(a0)``, a plane
+wave that moved from ``a0`` to ``a`` keeps its output phase.
+
+Geometry predictor
 ------------------
 
-``s_nav_tdata`` carries bits 63:0 timestamp, 95:64 along-track position in
-units of 2^-10 m, 127:96 velocity in units of 2^-16 m/s and 159:128
-acceleration in units of 2^-16 m/s^2, all two's complement. The port holds
-``tready`` low until the geometry predictor is built.
+The geometry predictor takes the train's position, velocity and acceleration
+from ``s_nav``, extrapolates them to the present every microsecond, and
+computes for the mast of every beam the range, the direction in the array
+frame, the propagation delay, the Doppler shift and the Doppler rate. The
+masts are described by a table that you write through the ``mst`` window.
+The scheduler, the tracker and the coefficient generator use the
+predictions, and you can read the position and velocity back.
+
+Coordinates
+~~~~~~~~~~~
+
+Positions along the track are counted in the direction of travel, so the
+train's position grows as it runs forward. The array frame has its origin at
+the array's phase centre, ``u`` along the track (positive ahead), ``v``
+lateral and ``w`` up. A mast with along-track position ``X``, lateral offset
+``Y`` and height ``H`` (both relative to the array) seen from a train at
+position ``p`` has
+
+.. code-block:: text
+
+   dx = X - p
+   r  = sqrt(dx^2 + Y^2 + H^2)
+   u  = dx / r
+   v  = Y / r
+
+A mast ahead of the train has ``u > 0``. Every length below is in metres and
+every time in seconds unless a unit is given.
+
+Navigation records
+~~~~~~~~~~~~~~~~~~
+
+``s_nav_tdata`` carries one record per beat:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Unit
+   * - 63:0
+     - timestamp ``t_rec``
+     - samples, in the time base of ``now``
+   * - 95:64
+     - position ``p_rec``, signed
+     - 2^-10 m
+   * - 127:96
+     - velocity ``v_rec``, signed
+     - 2^-16 m/s
+   * - 159:128
+     - acceleration ``a_rec``, signed
+     - 2^-16 m/s^2
+
+``s_nav_tready`` is low in every cycle in which ``rst_n`` is low or the
+control-plane reset (``RESET.CTL``) runs, and in the first cycle after
+``rst_n`` rises. Otherwise it is high, and one record is taken in every
+cycle in which ``s_nav_tvalid`` is high.
+
+A record taken in the cycle where ``now`` is ``n`` is judged against the
+record held at that time (timestamp ``t_held``). It is rejected when
+``t_rec > n`` (later than now, both read as unsigned 64-bit numbers) or,
+while a record is held, when ``t_rec < t_held`` (older than the held one). A record with the held
+timestamp is accepted. An accepted record replaces the held record and is
+used from the second cycle after it was taken, so two records taken in
+consecutive cycles are judged in order, the second against the first. A
+rejected record changes nothing except ``NAV_STATUS.REJECT_CNT``, which
+counts up and saturates at 65535, and ``INT_STAT.NAV_REJECT``. Both follow
+the bound of Interrupts, and ``ev_nav_reject`` pulses in the second cycle
+after the record was taken.
+
+The predictor keeps the age of the held record in cycles. A record taken in
+the cycle where ``now`` is ``n`` has the age ``n - t_rec`` in that cycle,
+and the age grows by one every cycle after it, whatever ``now`` does. A
+timestamp load therefore moves the held timestamp by the load's delta
+(``t_held = now - age``, an integer that a backward load can take below
+zero), and records stamped in the new time base are accepted. A record taken in the load cycle or later is judged in the new
+time base.
+
+Ticks and predictions
+~~~~~~~~~~~~~~~~~~~~~
+
+The predictor ticks in the first cycle in which it is out of reset (``rst_n``
+high and ``RESET.CTL`` not running) and then every ``LSBF_GEO_PERIOD`` = 400
+cycles. A tick in the cycle where ``now`` is ``t_p`` refers every prediction
+to ``t_p``, which is kept as ``PRED_TS``. The predictor computes a prediction
+at a tick when a record is held and ``age <= MAX_AGE`` in the tick cycle. It
+uses the record held in the tick cycle, ``MAX_AGE`` of the tick cycle, and
+``SAMPLE_RATE`` and ``FS_REF`` as they stand in the cycle before the tick. The
+new values appear together, and ``geo_valid`` pulses, ``L_GEO = 158 + N_BEAM``
+cycles after the tick. A tick without a held record or with
+``age > MAX_AGE`` changes no prediction and does not step the mast index. A
+reset of the unit while a prediction is in progress discards it.
+
+With ``T_S = 1 / SAMPLE_RATE``, ``tau = age * T_S`` and the record in
+physical units (``p = p_rec / 2^10``, ``v = v_rec / 2^16``,
+``a = a_rec / 2^16``), the train is predicted at
+
+.. code-block:: text
+
+   pos = p + v tau + a tau^2 / 2
+   vel = v + a tau
+
+The acceleration is held across the whole age, also while the data is
+stale. ``PRED_POS`` is ``pos`` in units of 2^-10 m and ``PRED_VEL`` is
+``vel`` in units of 2^-16 m/s, both rounded and kept to 32 bits.
+
+For each beam ``b`` the predictor takes the mast index ``m`` that the beam
+serves in the tick cycle (from the handover scheduler in automatic mode,
+``BEAM_CFG.MAST_IDX`` otherwise). The beam gets a new prediction when the
+scheduler marks the index valid (always so outside automatic mode), the index
+is below ``N_MAST`` and the entry's ``VALID`` bit is set. Otherwise its
+outputs keep their values. The entry of beam ``b`` is read ``b + 1`` cycles
+after the tick. With the entry's ``X``, ``Y`` and ``H`` and the
+predicted ``pos`` the predictor evaluates the geometry above, and with the
+carrier
+
+.. code-block:: text
+
+   fc = CARRIER * f_ref,   f_ref = SAMPLE_RATE / FS_REF
+
+it computes
+
+.. code-block:: text
+
+   doppler = vel u fc / c                                   Hz
+   rate    = (a u - vel^2 (1 - u^2) / r) fc / c             Hz/s
+   delay   = r SAMPLE_RATE / c                              samples
+
+with ``c = 299792458`` m/s, ``CARRIER`` the entry's ratio (Q2.14 as a real
+number) and ``FS_REF`` the global register as a real number (Q0.24). The
+outputs are
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value
+     - Unit
+     - Bound
+   * - ``geo_pos``
+     - ``pos``
+     - 2^-10 m, signed
+     - 1 LSB + 2^-22 of ``pos - p``
+   * - ``geo_vel``
+     - ``vel``
+     - 2^-16 m/s, signed
+     - 1 LSB + 2^-22 of ``vel - v``
+   * - ``geo_range``
+     - ``r``
+     - 2^-10 m, unsigned
+     - 2^-18 r + 2 LSB
+   * - ``geo_delay``
+     - ``delay``
+     - 2^-8 sample, unsigned
+     - 2^-18 delay + 2 LSB
+   * - ``geo_u``, ``geo_v``
+     - ``u``, ``v``
+     - Q1.14, signed
+     - 2 LSB
+   * - ``geo_doppler``
+     - ``doppler * 2^32 / SAMPLE_RATE``
+     - NCO frequency word, signed
+     - 2^-16 of the value + 4 LSB
+   * - ``geo_rate``
+     - ``rate * 2^56 / SAMPLE_RATE^2``
+     - NCO rate, signed
+     - 2^-14 of the sum of the magnitudes of the two terms + 4 LSB
+   * - ``geo_carrier``, ``geo_slot``
+     - the entry's ``CARRIER`` and ``SLOT``
+     - 
+     - exact
+
+The bound is the largest difference from the formula evaluated in float64
+from the register, table and record values. The bounds hold for ranges from
+2 m to 2^21 m, speeds up to 256 m/s, accelerations up to 64 m/s^2,
+``SAMPLE_RATE`` from 2^24 to 2^32 - 1 Hz, ``FS_REF`` from 2^-12 to 1, and
+``age / SAMPLE_RATE`` below 64 s (so keep ``MAX_AGE`` below 64 s of samples).
+Values outside a field's range saturate (the range and the delay at
+2^32 - 1, Doppler and rate at the limits of a signed 32-bit word), and the
+position wraps. For a range below 2 m the direction and the rate of that beam
+are not defined. The outputs of every beam that gets a new prediction are
+flagged in ``geo_beam_ok`` with ``geo_valid``.
+
+Mast index
+~~~~~~~~~~
+
+``geo_mast_cur`` (``NAV_STATUS.MAST_CUR``) is the index of the next mast
+ahead. Writing ``NAV_CTRL`` with ``LOAD`` set sets it to ``MAST_START``. At
+every tick that computes a prediction, the predictor reads entry
+``MAST_CUR`` and, when the entry is valid, the index is below ``N_MAST - 1``
+and the unrounded ``pos`` is at or past the entry's ``X``, adds one to the
+index with ``geo_valid``. It steps at most once a tick and never backwards,
+so the table must be sorted by ascending ``X`` and the train must run
+forward. An entry with ``VALID`` clear stops the stepping. The step shows
+in the cycle in which ``geo_valid`` is high.
+
+Staleness
+~~~~~~~~~
+
+``geo_stale`` (``NAV_STATUS.STALE``) is 1 in cycle ``k + 1`` when a record
+is held and ``age > COAST_AGE`` in cycle ``k``. ``geo_alarm``
+(``NAV_STATUS.ALARM``) is 1 in cycle ``k + 1`` when a record is held and
+``age > MAX_AGE`` in cycle ``k``. While stale, the predictor goes on
+extrapolating the held record (it coasts). While the alarm holds, ticks make
+no prediction, so every output keeps its last value, and the scheduler
+commits no new handover. Each flag sets its interrupt status bit
+(``NAV_STALE``, ``NAV_ALARM``) in the cycle it rises, through a one-cycle
+event (``ev_nav_stale``, ``ev_nav_alarm``). An accepted record whose age is
+within the limits clears both flags in the third cycle after it is taken.
+
+Mast table
+~~~~~~~~~~
+
+Entry ``m`` (``m < N_MAST``) holds four words at 0x1000 + 16 m:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 31:0
+     - ``X``
+     - along-track position, signed, 2^-10 m
+   * - 1
+     - 23:0
+     - ``Y``
+     - lateral offset from the array, signed, 2^-10 m
+   * - 2
+     - 23:0
+     - ``H``
+     - height over the array, signed, 2^-10 m
+   * - 3
+     - 15:0
+     - ``CARRIER``
+     - carrier over ``f_ref``, unsigned Q2.14
+   * - 3
+     - 17:16
+     - ``SLOT``
+     - training slot
+   * - 3
+     - 27:20
+     - ``MAST_ID``
+     - mast identifier for software, not used by the block
+   * - 3
+     - 31
+     - ``VALID``
+     - entry in use
+
+Bits not listed are reserved. The table has no reset and keeps its contents
+across every soft reset. Accesses at or beyond entry ``N_MAST`` get
+``SLVERR``. A write changes only the bytes selected by ``WSTRB``. The table
+sits in a single-port RAM that the predictor reads in the tick cycle and
+the ``N_BEAM`` cycles after it. The predictor has priority, so an access that
+meets these reads waits. Every access is acknowledged in the third cycle of
+its request, and one that meets the predictor's reads takes at most
+``N_BEAM + 1`` cycles longer. An access never stalls a prediction. An entry
+beyond the table is refused in the second cycle. A write takes effect at the
+end of its acknowledge cycle. A tick takes each entry as it stands in the
+cycle of its read, so change the entries of served masts only while their
+beams are not in use, and write every entry that a beam or the mast index
+can name before you start the predictor.
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x0C0
+     - ``NAV_CTRL``
+     - RW, RWAC
+     - 0
+     - 7:0 ``MAST_START`` (RW), 8 ``LOAD`` (RWAC, loads ``MAST_CUR`` from
+       the ``MAST_START`` written with it, reads 0)
+   * - 0x0C4
+     - ``COAST_AGE``
+     - RW
+     - 4000000
+     - age in samples beyond which navigation is stale (10 ms)
+   * - 0x0C8
+     - ``MAX_AGE``
+     - RW
+     - 40000000
+     - age in samples beyond which the alarm rises (100 ms)
+   * - 0x0CC
+     - ``SAMPLE_RATE``
+     - RW
+     - 400000000
+     - ``fs`` in Hz
+   * - 0x0D0
+     - ``NAV_STATUS``
+     - RO
+     - 0
+     - 7:0 ``MAST_CUR``, 8 ``STALE``, 9 ``ALARM``, 10 ``HELD`` (a record is
+       held), 31:16 ``REJECT_CNT`` (saturating, cleared by ``CMD.CNT_CLR``)
+   * - 0x0D4
+     - ``PRED_POS``
+     - RO
+     - 0
+     - predicted position, 2^-10 m. A read latches ``PRED_VEL`` and
+       ``PRED_TS`` of the same prediction
+   * - 0x0D8
+     - ``PRED_VEL``
+     - RO
+     - 0
+     - predicted velocity, 2^-16 m/s, as latched
+   * - 0x0DC
+     - ``PRED_TS``
+     - RO
+     - 0
+     - bits 31:0 of the tick's ``now`` of that prediction, as latched
+
+The nav registers answer in the second cycle of a request. A read returns
+the values of the cycle in which the request rose, and a write takes effect
+at the end of its acknowledge cycle. A write of ``NAV_CTRL`` whose
+``MAST_START`` (after ``WSTRB``) is at or beyond ``N_MAST`` gets ``SLVERR``
+and changes nothing. Writes to read-only registers are ignored. Set
+``SAMPLE_RATE`` to the clock actually used, because the extrapolation and
+the delay depend on it. A ``SAMPLE_RATE`` or ``FS_REF`` of zero leaves the
+predictions undefined.
+
+``geo_mast_cur`` changes at the end of the acknowledge cycle of a load. A
+load in the cycles from a tick to the cycle before its ``geo_valid`` cancels
+that tick's step.
+
+Resets
+~~~~~~
+
+``rst_n`` clears everything: no record is held, the flags and the mast index
+are 0, every prediction output is 0, and the registers take their reset
+values. The control-plane reset (``RESET.CTL``) clears the held record, the
+flags and every prediction in progress, sets ``MAST_CUR`` to ``MAST_START``
+and restarts the ticks when it ends. It keeps the registers,
+``REJECT_CNT``, the mast table and the last prediction outputs. A record
+taken in the cycle before the control-plane reset starts is dropped without
+a judgement.
+
+Handover scheduler
+------------------
+
+In automatic mode (``CTRL.AUTO`` set) the handover scheduler owns every
+beam. It gives each beam a role and a mast, opens the training windows,
+queues the bank swaps of trained and re-steered shadows, and moves the
+traffic from mast to mast with one beam-map command on a frame boundary.
+It needs at least three beams and frames of at least 4,096 samples. With
+``CTRL.AUTO`` clear it issues nothing, and every beam is run by its own
+registers.
+
+Positions grow in the direction of travel and the mast table is sorted by
+ascending position, as the geometry predictor requires. The next mast ahead
+therefore has the next higher index.
+
+Roles
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Role
+     - Code
+     - Beam-map port
+     - Mast
+   * - idle
+     - 0
+     - none
+     - none
+   * - spare
+     - 1
+     - 2 (nearest spare), 3
+     - a mast ahead of the AHEAD mast
+   * - AHEAD
+     - 2
+     - 0
+     - the next mast ahead of the train
+   * - BEHIND
+     - 3
+     - 1
+     - the mast the train passed last
+
+A beam keeps its mast while it goes from spare to AHEAD to BEHIND, so it
+tracks through zero Doppler without being retrained for a new mast. Only a
+beam released from BEHIND gets a new mast. The mast index of beam ``b`` is
+driven to the geometry predictor and shown in bits 15:8 of ``m_beam_tid``.
+A beam whose mast index would be ``N_MAST`` or more serves no mast (its
+``MAST_VALID`` status bit is clear). It keeps its role but gets no training
+window.
+
+Start
+~~~~~
+
+Load the mast table, set the predictor's mast index with ``NAV_CTRL.LOAD``,
+set ``CTRL.AUTO`` and write 1 to ``HO_CTRL.INIT``. The scheduler waits for
+the next ``geo_valid``, reads the predicted next mast ``m0``
+(``NAV_STATUS.MAST_CUR``) and assigns:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beam
+     - Role
+     - Mast
+   * - 0
+     - AHEAD
+     - ``m0``
+   * - 1
+     - BEHIND
+     - ``m0 - 1`` (none when ``m0`` is 0)
+   * - 2
+     - spare
+     - ``m0 + 1``
+   * - 3
+     - spare
+     - ``m0 + 2``
+
+In the same cycle it clears the deferral count and both alarms, sets
+``HO_STATUS.ACTIVE``, and posts an immediate beam-map command with the map
+of the next section. ``INIT`` reads 1 until then. An ``INIT`` written
+while a handover is queued waits until that handover has switched. A write
+of 1 to ``INIT`` while ``CTRL.AUTO`` is 0 or in a build with ``N_BEAM``
+below 3 gets ``SLVERR`` and changes nothing. Clearing ``CTRL.AUTO`` returns
+the scheduler to its reset state (no roles, no masts, not active). The beam
+map stays as last applied.
+
+Beam map
+~~~~~~~~
+
+Every map command of the scheduler routes port 0 to the AHEAD beam, port 1
+to the BEHIND beam and ports 2 and 3 to the spares, nearest mast first. The
+receive enables cover every port below ``N_BEAM``. The transmit map equals
+the receive map, and the transmit enables cover ports 0 and 1 only, so the
+modem sends on the two traffic beams.
+
+Training windows
+~~~~~~~~~~~~~~~~
+
+At every frame boundary, with ``B`` its timestamp, the scheduler decides
+which beams train in the frame that starts at ``B``. Beam ``b`` trains when
+all of these hold:
+
+- the scheduler is active and the beam serves a mast;
+- at least two ``geo_valid`` pulses have passed since the beam's mast was
+  assigned, so that the predictions refer to that mast;
+- the beam is not blocked by a slot conflict (see Slot conflicts);
+- it has had no window since its mast was assigned, or ``TRAIN_INTERVAL``
+  boundaries have passed since its last window (0 acts as 1).
+
+For a beam that trains and whose ``train_busy`` is set, the window is
+skipped and ``INT_STAT.TRAIN_SKIP`` is set. The beam tries again at the next
+boundary. Otherwise the scheduler requests a window from the correlator
+with
+
+.. code-block:: text
+
+   T0   = B + TRAIN_OFFSET[b] + ((geo_delay[b] + 128) >> 8) - 8
+   slot = geo_slot[b]
+   lag  = 8, loaded only for the beam's first window on its mast
+
+``TRAIN_OFFSET`` is the beam's adaptive-loop register, and must stay below
+2^31. The window is
+centred on the predicted arrival of the first training sequence, 8 lags
+being half the search window. Requests are made one at a time, lowest beam
+first, in the cycles after the boundary. A request that would be made when
+``T0 < now + 32`` is dropped as a skipped window instead. A request still
+waiting at the next boundary is dropped and counted as skipped.
+
+Swaps
+~~~~~
+
+When a beam's shadow becomes ready, the scheduler queues one swap for that
+beam through the sequencer:
+
+- a training result (``train_busy`` set when the shadow is ready) is
+  swapped at the first frame boundary ``B`` with ``B >= now + 32``, that is
+  ``FRAME_NEXT`` or ``FRAME_NEXT + FRAME_LEN``;
+- a re-steer result (``train_busy`` clear) is swapped at once (immediate
+  command, ``T = now + D_MIN``).
+
+With ``FRAME_LEN`` at 0 every swap is immediate. A swap that the sequencer
+refuses is followed by a discard of the ready shadow, so the generator can
+write the next result. A swap cancelled by a timestamp load leaves the
+shadow ready, and the scheduler queues it again against the new time base.
+
+A beam remembers whether a swap of its shadow has landed (the shadow entered
+guard) since its mast was assigned. A spare that has had such a swap is
+ready for handover. When a beam gets a new mast while its shadow is ready or
+queued or its ``train_busy`` is set, a result for the old mast may still
+land, so the first swap that lands after the assignment is not counted.
+
+Re-steering
+~~~~~~~~~~~
+
+Between trainings, the coefficient generator re-steers a beam's held
+weights on request. At every ``geo_valid`` the scheduler requests a
+re-steer for each beam that has had a window on its present mast, whose
+shadow is free and whose ``train_busy`` is clear, when
+
+.. code-block:: text
+
+   |geo_u[b] - u_ref[b]| + |geo_v[b] - v_ref[b]| >= RESTEER_STEP
+
+``u_ref`` and ``v_ref`` are the predicted direction when the beam's last
+window was requested or its last re-steer was requested, whichever came
+later. The request follows the ``geo_valid`` by two cycles.
+``RESTEER_STEP`` is in Q1.14 direction-cosine units. For a phase step
+``dphi`` (in turns) at the element farthest from the array's phase centre,
+``d`` wavelengths away, set ``RESTEER_STEP = round(dphi / d * 2^14)``. The
+step then sets the re-steering rate in proportion to the angular speed.
+A 16-element line at half-wavelength spacing (``d = 3.75``) with a step of
+1/36 turn (10 degrees) gives 121.
+
+Handover
+~~~~~~~~
+
+A handover moves the traffic from the AHEAD mast to the next one. For every
+frame boundary ``B`` the scheduler decides once, at the first ``geo_valid``
+at which ``B - now <= 2048`` and ``B >= now + 64``. With the AHEAD beam
+``a``, the prediction's ``geo_u[a]``, ``geo_range[a]`` and ``geo_vel``, and
+``t_g`` the cycle of that ``geo_valid``, it computes in integers (``>>`` is
+an arithmetic shift):
+
+.. code-block:: text
+
+   r    = min(geo_range[a] >> 4, 2^16 - 1)       range, 2^-6 m
+   dx   = (geo_u[a] * r) >> 10                   mast ahead of the train, 2^-10 m
+   v    = clamp(geo_vel >> 12, -2^15, 2^15 - 1)  speed, 2^-4 m/s
+   dt   = B - t_g                                samples, 64 to 2048
+   adv  = (v * dt * 687) >> 32                   advance to B, 2^-10 m
+   past = (adv - dx) > HO_MARGIN
+
+``adv`` is the distance run from the prediction to ``B`` at 400 Msps
+(687 / 2^32 approximates 2^6 x 2.5 ns). The range is clamped at 1 km and
+the speed at 2048 m/s, far beyond a handover's geometry. The decision is
+skipped while ``geo_alarm`` is set (no ``geo_valid`` arrives then), while
+``VEL_ALARM`` is set, while a handover is already queued, and while the
+scheduler is not active.
+
+When ``past`` holds, the next spare is the spare beam whose mast is the AHEAD
+mast plus one. When that spare is ready for handover, the scheduler commits:
+it posts one beam-map command with timestamp ``B`` in which the spare is
+AHEAD, the old AHEAD beam is BEHIND and the old BEHIND beam is released to a
+spare on the mast after the farthest spare (``m + 2`` with three beams,
+``m + 3`` with four, for the old AHEAD mast ``m``). When the sequencer
+accepts the command, the handover is queued. In the cycle where ``now`` is
+``B`` the scheduler switches the roles, so the new roles, masts and
+``HO_STATUS`` show from the next cycle, when ``HO_DONE`` pulses and the
+deferral count clears. A swap of the new AHEAD beam with the same timestamp
+switches on the same sample as the map.
+
+When ``past`` holds but there is no ready next spare, or the sequencer
+refuses the map command, the handover is deferred to the next boundary:
+``DEFER_CNT`` counts up (saturating at 255) and ``HO_DEFER`` pulses. When
+``DEFER_CNT`` reaches ``DEFER_LIMIT`` (not 0), ``DEFER_ALARM`` sets and
+pulses once. The scheduler keeps trying every frame and commits as soon as
+the spare is ready. ``DEFER_ALARM`` clears only at ``INIT``.
+
+Slot conflicts
+~~~~~~~~~~~~~~
+
+Two masts served at once must not share a training slot. The beams are
+ranked AHEAD, BEHIND, nearest spare, farthest spare. At every ``geo_valid``
+a beam that serves a mast, whose mast assignment has settled (two
+``geo_valid`` pulses) and whose ``geo_slot`` equals that of a higher-ranked
+settled beam is blocked: it gets no training window, and so it can never
+become ready for handover. ``INT_STAT.SLOT_CONFLICT`` sets when a beam
+becomes blocked. The block lifts when the other beam leaves its mast, for
+example when it is released at the next handover.
+
+Velocity and navigation alarms
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At every ``geo_valid`` while the scheduler is active, a negative
+``geo_vel`` sets ``VEL_ALARM`` and pulses ``INT_STAT.VEL_ALARM`` once. The
+alarm freezes handovers (no decision, no deferral) until software writes
+``INIT`` again. Training, swaps and re-steering go on.
+
+While ``geo_stale`` is set the predictor coasts and the scheduler uses its
+predictions as usual. While ``geo_alarm`` is set no prediction arrives, so
+no handover is committed. A beam-map command already accepted still
+executes at its timestamp, and the roles change with it.
+
+Timestamp load and resets
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While a timestamp load is pending the scheduler posts nothing. In the load
+cycle the sequencer cancels every queued command, and the scheduler drops
+its queued handover (the roles stay as they were), its waiting window
+requests and its record of queued swaps. It plans again from the new
+boundaries: cancelled swaps are queued again, and the next handover
+decision is made for the first boundary of the new time base.
+
+The control-plane reset (``RESET.CTL``) and ``rst_n`` return the scheduler
+to its reset state: no roles, no masts, not active, alarms and counts
+cleared. The registers of the ``ho`` window keep their values under the
+control-plane reset. Write ``INIT`` to start again.
+
+Commands posted
+~~~~~~~~~~~~~~~
+
+The scheduler uses sequencer source 1 (handover), which has the highest
+priority.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - When
+     - Timestamp
+     - ``CMD_ARG0``
+   * - beam map
+     - ``INIT``
+     - immediate
+     - map of the initial roles
+   * - beam map
+     - handover commit
+     - boundary ``B``
+     - map of the roles after the handover
+   * - bank swap
+     - a shadow of a beam with a role becomes ready
+     - boundary or immediate, as in Swaps
+     - ``1 << b``
+
+Registers
+~~~~~~~~~
+
+The scheduler's and the tracker's registers occupy global offsets 0x0E0 to
+0x0FC. They acknowledge in the second cycle of the request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x0E0
+     - ``HO_CTRL``
+     - RWAC
+     - 0
+     - 0 ``INIT`` (reads 1 until the roles are assigned), 1 ``TRK_RESTART``
+       (every tracked beam back to acquisition, reads 0)
+   * - 0x0E4
+     - ``HO_CFG``
+     - RW
+     - 0x2F200801
+     - 7:0 ``TRAIN_INTERVAL`` (frames), 15:8 ``DEFER_LIMIT``, 23:16
+       ``RESTEER_STEP`` (Q1.14), 27:24 ``TRK_EN`` (per beam), 30:28
+       ``ACQ_SHIFT``
+   * - 0x0E8
+     - ``HO_MARGIN``
+     - RW
+     - 0x800
+     - 19:0 handover margin past the AHEAD mast, 2^-10 m (reset 2 m)
+   * - 0x0EC
+     - ``TRK_GAIN``
+     - RW
+     - 0x053E14F9
+     - 15:0 ``KP``, 31:16 ``KI`` (tracker)
+   * - 0x0F0
+     - ``TRK_CFG``
+     - RW
+     - 0x10000000
+     - 15:0 ``KR``, 31:16 ``LOAD_OFFSET`` (tracker)
+   * - 0x0F4
+     - ``TRK_ACQ``
+     - RW
+     - 0x10C70432
+     - 15:0 ``ACQ_THRESH``, 31:16 ``EXIT_THRESH`` (tracker)
+   * - 0x0F8
+     - ``HO_STATUS``
+     - RO
+     - 0
+     - 1:0 AHEAD beam, 3:2 BEHIND beam, 4 ``ACTIVE``, 6 ``DEFER_ALARM``,
+       7 ``VEL_ALARM``, 15:8 ``DEFER_CNT``, 23:16 AHEAD mast, 27:24 beams
+       blocked by a slot conflict, 28 handover queued, 29 ``geo_alarm``
+   * - 0x0FC
+     - ``TRK_STATUS``
+     - RO
+     - 0
+     - 2b+1:2b tracker mode of beam ``b`` (0 off, 1 acquisition, 2
+       tracking), 2b+9:2b+8 role of beam ``b``, 19:16 ready for handover
+       per beam, 23:20 ``MAST_VALID`` per beam
+
+Fields of beams from ``N_BEAM`` on read 0. ``HO_STATUS`` and ``TRK_STATUS``
+follow the bound of Interrupts. A change of ``HO_CFG``, ``HO_MARGIN`` or the
+tracker registers applies from the next decision that reads it.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status bit
+     - Set when
+   * - ``HO_DEFER``
+     - a handover is deferred
+   * - ``HO_DONE``
+     - the roles change at a committed boundary
+   * - ``DEFER_ALARM``
+     - ``DEFER_CNT`` reaches ``DEFER_LIMIT``
+   * - ``VEL_ALARM``
+     - the velocity turns negative while active
+   * - ``TRAIN_SKIP``
+     - a window is skipped (also set by the correlator)
+   * - ``SLOT_CONFLICT``
+     - a beam becomes blocked (also set by the correlator)
+
+Reference model
+~~~~~~~~~~~~~~~
+
+Every formula above is exact on the predictor's outputs. A model that takes
+the predictions from a float64 geometry within the predictor's stated
+bounds can still disagree with the block near a threshold, so it should
+allow for the following:
+
+- a handover one frame earlier or later when ``adv - dx`` lies within 3 cm
+  of ``HO_MARGIN`` at a decision (the direction bound times the range, and
+  the 2^-6 m range step);
+- a window start ``T0`` one sample off when ``geo_delay`` lies within its
+  bound of a rounding step;
+- a re-steer one prediction earlier or later when the moved distance lies
+  within 4 LSB of ``RESTEER_STEP``.
+
+Doppler tracker
+---------------
+
+The tracker keeps each beam's NCO on its mast's carrier. It adds a loop
+correction, measured on the training sequences, to the Doppler and Doppler
+rate that the geometry predictor forecasts, and posts the sum as timed NCO
+loads through the sequencer (source 2, tracker). Each beam has its own loop.
+Every quantity below is an integer, ``>>`` is an arithmetic shift (rounding
+toward minus infinity), and ``sat32`` limits to the signed 32-bit range.
+
+A beam is tracked while ``CTRL.AUTO`` is set, the handover scheduler has
+given it a mast and its ``HO_CFG.TRK_EN`` bit is set. A beam that becomes
+tracked, whose mast changes, or that ``HO_CTRL.TRK_RESTART`` hits, starts
+again in acquisition with every correction at zero. A beam that is not
+tracked is off: it posts nothing and its NCO keeps the last load.
+
+Measurements
+~~~~~~~~~~~~
+
+The correlator reports each frame's two training sequences of beam ``b``
+with ``meas_valid``. The tracker uses
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Format
+     - Use
+   * - ``phi_meas1``
+     - turns x 2^16, taken as signed 16 bits
+     - phase error ``e`` of tracking
+   * - ``resid_freq``
+     - frequency words, signed 32 bits, positive when the signal lies above
+       the NCO
+     - acquisition and the range test
+   * - ``peak_detect``
+     - 1 bit
+     - the measurement is valid
+
+A measurement with ``peak_detect`` low is not valid. It changes nothing
+except that the proportional term ``f_prop`` drops to 0, and the beam's
+load is still posted with the held corrections.
+
+Loop state
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Format
+     - Meaning
+   * - ``mode``
+     - 0 off, 1 acquisition, 2 tracking
+     - ``TRK_STATUS``
+   * - ``f_int``
+     - 56 bits, signed, fs/2^56 (the NCO's extended frequency)
+     - integral frequency correction at time ``t_int``
+   * - ``f_prop``
+     - 56 bits, signed, fs/2^56
+     - proportional term, held until the next measurement
+   * - ``r_loop``
+     - 32 bits, signed, NCO rate units (fs/2^56 per sample)
+     - rate correction
+   * - ``t_int``
+     - 64 bits, samples
+     - time to which ``f_int`` refers
+   * - ``acq_sum``, ``acq_n``
+     - 40 bits signed, 8 bits
+     - acquisition accumulator and count
+
+Acquisition
+~~~~~~~~~~~
+
+In acquisition, each valid measurement adds ``resid_freq`` to ``acq_sum``.
+After ``N = 2^ACQ_SHIFT`` of them:
+
+.. code-block:: text
+
+   m      = acq_sum >> ACQ_SHIFT
+   f_int  = f_int + m * 2^24
+   mode   = tracking   when |m| <= ACQ_THRESH
+   acq_sum = 0, acq_n = 0
+
+``f_prop`` stays 0 in acquisition. The two sequences are ``TRAIN_SPACING``
+samples apart, so ``resid_freq`` is unambiguous to about plus or minus
+``fs / (2 TRAIN_SPACING)`` (25 kHz at the reset spacing). The phase loop
+can only pull in residuals well inside plus or minus half the frame rate,
+so set ``ACQ_THRESH`` between a tenth and a fifth of the frame rate.
+
+Tracking
+~~~~~~~~
+
+Every valid measurement in tracking updates the loop with the phase error
+``e = phi_meas1``:
+
+.. code-block:: text
+
+   f_int  = f_int + (e * KI) * 2^8
+   f_prop = (e * KP) * 2^8
+   r_loop = sat32(r_loop + ((e * KR) >> 16))
+
+Tracking also keeps averaging ``resid_freq`` as acquisition does. When
+``2^ACQ_SHIFT`` valid measurements have been summed, ``m`` is formed as
+above and the accumulator clears. When ``|m| > EXIT_THRESH`` the beam
+returns to acquisition, and that measurement leaves ``f_int`` and ``r_loop``
+unchanged and sets ``f_prop`` to 0. The average keeps a single noisy
+two-sequence estimate from ending tracking.
+
+``KP`` and ``KI`` are in frequency words per turn of phase error and ``KR``
+in 2^-16 rate units per turn. With ``KR`` at 0 the loop is a classic
+second-order loop. Per frame of ``T`` seconds, with ``alpha = KP q T`` and
+``beta = KI q T`` (``q = fs / 2^32`` Hz per word), the phase error obeys
+
+.. code-block:: text
+
+   z^2 - (2 - alpha - beta) z + (1 - alpha) = 0
+
+The reset values (``KP`` = 5369, ``KI`` = 1342) give ``alpha`` = 0.5 and
+``beta`` = 0.125 at 1 ms frames, poles at radius 0.71, and about 1.3 Hz rms
+of loop frequency noise for 0.0018 turns rms of phase noise (0 dB element
+SNR, 16 elements, 256-sample sequences). For 10 ms frames divide both gains
+by 10. ``KR`` adds a third integrator for a residual Doppler ramp. Keep
+``KR q_r T^2 < alpha beta`` (``q_r = fs^2 / 2^56`` Hz/s per unit) for a
+stable loop.
+
+NCO loads
+~~~~~~~~~
+
+A tracked beam posts an NCO load after each measurement and, between
+measurements, at every timestamp that is a multiple of 2^18 (655 us at
+400 Msps). The load is computed for
+
+.. code-block:: text
+
+   T = c + max(LOAD_OFFSET, 256)
+
+where ``c`` is the cycle of ``meas_valid`` or of the multiple of 2^18.
+When a load is already waiting for a beam, a multiple of 2^18 adds nothing
+and a measurement replaces it (with its own ``T``). The tracker computes the
+load within 64 cycles of ``c`` with the prediction in force at that moment,
+which is the one of the last ``geo_valid`` before ``c`` unless a newer one
+has arrived since. With ``t_g`` the cycle of that ``geo_valid`` and
+``geo_doppler``, ``geo_rate`` of that prediction, the load for ``T`` is
+
+.. code-block:: text
+
+   dl     = min(max(T - t_int, 0), 2^20 - 1)
+   dg     = min(max(T - t_g, 0), 2^20 - 1)
+   f_int  = f_int + r_loop * dl          r_loop before this measurement's update
+   t_int  = T
+   (loop update of the measurement, if any, as above)
+   F_ext  = geo_doppler * 2^24 + geo_rate * dg + f_int + f_prop      mod 2^56
+   F      = ((F_ext + 2^23) >> 24) mod 2^32
+   R      = sat32(geo_rate + r_loop)
+
+and the tracker posts an NCO load of beam ``b`` with timestamp ``T``,
+``CMD_ARG0 = F`` and ``CMD_ARG1 = R``. Loads are posted one at a time,
+lowest beam first, within 64 cycles of ``c`` when no other source holds
+the sequencer. A refused load is dropped, and the next one follows at the
+next multiple of 2^18 or measurement. The prediction-only loads bound the
+error of a straight-line NCO against the Doppler curvature near a mast
+(about 3 MHz/s^2) to about 0.6 Hz.
+
+Limits
+~~~~~~
+
+The loop corrects only what the prediction misses, once a frame. With 1 ms
+frames and the reset gains it follows the Doppler error of a 0.3 m
+navigation position error through a mast pass (176 kHz/s at closest
+approach) to about 2 Hz rms. With 10 ms frames the same error leaves about
+110 Hz rms, and the 50 Hz target needs position errors of about 0.1 m or
+less near a mast. Acquisition with 10 ms frames must average the noisy
+two-sequence estimate to well inside plus or minus 50 Hz, so set
+``ACQ_SHIFT`` to 3 or more and expect acquisition to take several
+averages.
+
+Timestamp load and resets
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While a timestamp load is pending the tracker posts nothing. In the load
+cycle it drops every waiting load and moves ``t_int`` and ``t_g`` by the
+load's delta, so its corrections carry over. A load that was being computed
+is dropped too, but the loop update of its measurement may already have
+been made. Its next load follows the next
+measurement or multiple of 2^18 of the new time base. The control-plane
+reset and ``rst_n`` clear every beam to off.
+
+Registers
+~~~~~~~~~
+
+The tracker's settings are in the handover scheduler's window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Reset
+     - Meaning
+   * - ``HO_CFG.TRK_EN``
+     - 0xF
+     - beams that may be tracked
+   * - ``HO_CFG.ACQ_SHIFT``
+     - 2
+     - 2^n measurements per acquisition average
+   * - ``HO_CTRL.TRK_RESTART``
+     - 0
+     - every beam back to acquisition
+   * - ``TRK_GAIN.KP``, ``TRK_GAIN.KI``
+     - 5369, 1342
+     - loop gains, frequency words per turn
+   * - ``TRK_CFG.KR``
+     - 0
+     - rate gain, 2^-16 rate units per turn
+   * - ``TRK_CFG.LOAD_OFFSET``
+     - 4096
+     - samples from the event to the load's timestamp, at least 256
+   * - ``TRK_ACQ.ACQ_THRESH``
+     - 1074 (100 Hz)
+     - frequency words
+   * - ``TRK_ACQ.EXIT_THRESH``
+     - 4295 (400 Hz)
+     - frequency words, compared with the average of ``2^ACQ_SHIFT``
+       measurements
+   * - ``TRK_STATUS``
+     -
+     - mode per beam
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The formulas above are exact. A float64 model that keeps ``f_int``,
+``f_prop`` and ``r_loop`` as real numbers in the same units and rounds only
+``F`` differs from the block, for the same inputs, by at most 1 frequency
+word in ``F`` and by at most one rate unit per measurement in ``R`` (the
+floor of the ``KR`` term). The inputs from the correlator and the predictor
+carry their own bounds.

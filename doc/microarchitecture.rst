@@ -384,3 +384,147 @@ A transmit sample is named by the cycle ``n`` in which it is presented on
 lands on the transmit sample presented at ``T``. The pre-rotation reuses the
 receive sin and cos of each NCO. The coefficient banks give the spreader its
 own bank select delay and the transmit gain of the selected bank.
+
+Signals settled during design
+-----------------------------
+
+The units refined the signals above as follows. Where a list below and a
+table above differ, the list holds.
+
+Transmit path
+~~~~~~~~~~~~~
+
+These points extend the internal signals of the transmit path, and the
+coefficient bank takes them as given here.
+
+- The coefficient bank's shift write port gains ``shift_wr_tx_strb[1:0]``
+  (bit 0 ``TX_SHIFT``, bit 1 ``TX_MANT``) and ``shift_wr_txg_data[12:0]``
+  (``{TX_MANT, TX_SHIFT}``). ``shift_wr_en`` keeps its meaning as the strobe
+  of the receive ``SHIFT`` field, and ``shift_wr_bank`` and ``shift_wr_beam``
+  address all three fields. Readback is the new output ``txg_regs``, 13 bits
+  per beam and bank in the order of ``shift_regs``.
+- The coefficient bank gives the spreader ``tx_coef`` (the layout of
+  ``comb_coef``) and ``tx_gain`` (13 bits per beam, ``{TX_MANT, TX_SHIFT}``).
+  ``tx_coef`` is selected for transmit position 10 and ``tx_gain`` for
+  position 14, one stage ahead of its use at 15, because the spreader copies
+  the gain into every element to keep the fan-out off the multipliers.
+- A generator write and a register write in the same cycle to one
+  coefficient or shift register leave the generator's value. The register
+  block refuses such writes, and an assertion checks that they never meet.
+- ``ev_tx_underflow`` is one cycle high in cycle ``n + 1`` for an underflow
+  in cycle ``n``.
+- ``BEAM_CFG.TX_CONJ`` and the transmit calibration are read by the transmit
+  path as plain static settings.
+
+Training correlator
+~~~~~~~~~~~~~~~~~~~
+
+- The correlator has two window ports, ``trn_win_*`` (0x2000 to 0x2FFF) and
+  ``snp_win_*`` (0x8000 to 0xFFFF), each of the shape in "Unit register
+  windows".
+- ``treq_ready`` is low only during ``RESET.CTL``. Every request is judged
+  in the cycle it is taken, so none waits.
+- The lane needs the NCO phases, ``nco_phase`` (32 bits per beam, the phase
+  of the sample presented in this cycle, as ``lsbf_nco`` gives it on
+  ``phase_now``) to form ``theta_ref``.
+- The tracked lag is also loaded by ``cfg_train_lag_set`` from the register
+  block, the one-cycle strobe of a ``TRAIN_CFG`` write that covers ``LAG``.
+- The correlator takes ``apply_swap``, ``shadow_state`` and ``ctl_rst`` to
+  derive ``train_busy``. The manual timer takes ``frame_boundary`` and
+  ``frame_last`` from the time base. The timer uses ``frame_last`` rather than
+  ``frame_next``, because ``frame_next`` already names the following
+  boundary when ``frame_boundary`` is high.
+- The correlator takes the time base's ``load_pending`` to hold the late
+  test of armed windows across a timestamp load.
+- The shared reciprocal ``lsbf_recip`` (W = 24) sits inside the correlator.
+- ``r_ts`` is taken but only the checker uses it, to assert that the beam
+  tap is exactly 19 cycles behind the element tap. The lane counts samples
+  from its start and needs no second tag comparison.
+- ``res_valid`` also waits for the first sequence's peak and phase, so every
+  first-sequence result is complete when the solver starts.
+
+Weight solver
+~~~~~~~~~~~~~
+
+- ``e_ref`` and ``snap_energy`` are taken as unsigned integers in snapshot
+  units, as the interface specification defines them, with no exponent.
+- A ``res_valid`` for a beam whose previous result is still being solved
+  is ignored, and the solver's checker flags it.
+- ``w_flat`` and ``w_exp`` of a beam take their new values at the clock edge
+  that raises ``sol_valid``, so they are final while ``sol_valid`` is high,
+  and they are zero on a fallback.
+- The solver samples ``cfg_load`` and ``cfg_q_thresh`` in the cycle of the
+  beam's ``res_valid``.
+- The snapshot read port is used one row at a time, at most one request in
+  a cycle, and the solver never holds it for consecutive cycles of one beam.
+
+Coefficient generator
+~~~~~~~~~~~~~~~~~~~~~
+
+- The generator needs no ``master_sel``: the coefficient bank writes the
+  bank that is not master, and the generator only writes a free shadow.
+- ``w_exp`` and ``h_exp`` enter only through common scale and are not used.
+- ``lag_taps`` are updated as each run writes the coefficients, not at a
+  window's start. The correlator should latch them when a window opens if
+  it needs them fixed for the window.
+- ``gen_busy`` is high for the whole run, from the cycle after the request
+  is taken to the ready mark, not only while coefficients are written, so
+  that register writes cannot interleave with the run.
+- Only ``phi_meas1`` (the first sequence, whose snapshots and channel vector
+  produced the weights) enters the rotation.
+
+Geometry predictor
+~~~~~~~~~~~~~~~~~~
+
+These differ from the navigation signals above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Change
+   * - ``load_done``, ``load_delta``
+     - not used. The predictor counts the age of the held record in cycles,
+       which moves the held timestamp with every load exactly as a rebase
+       by the load's delta would.
+   * - ``geo_beam_ok``
+     - added, one bit per beam, set with ``geo_valid`` for every beam whose
+       outputs were refreshed
+   * - ``geo_ts``
+     - added, 64 bits, the tick's ``now`` that the predictions refer to
+   * - ``geo_held``
+     - added, a record is held (``NAV_STATUS.HELD``)
+   * - ``cfg_*``, ``mast_load``, ``mast_load_index``, ``cnt_clr``
+     - settings from ``lsbf_regs_nav`` to ``lsbf_geometry``, and the
+       counter clear into ``lsbf_regs_nav``
+   * - ``cfg_fs_ref``
+     - ``FS_REF`` of the adaptive loop's registers, an input of
+       ``lsbf_geometry``
+
+Handover scheduler
+~~~~~~~~~~~~~~~~~~
+
+- The scheduler raises its own ``ev_ho_train_skip`` and
+  ``ev_ho_slot_conflict``, which the top level ORs with the correlator's
+  ``ev_train_skip`` and ``ev_slot_conflict``.
+- The scheduler also reads ``load_pending``, ``frame_last``,
+  ``cfg_frame_len``, the per-beam ``TRAIN_OFFSET`` and ``geo_u``, ``geo_v``,
+  ``geo_range`` of every beam. It does not use ``geo_stale``. The AHEAD
+  mast's along-track offset is taken as ``geo_u * geo_range``, so the
+  geometry needs no mast-position output.
+- ``lsbf_regs_ho`` serves the tracker's registers too. It drives the
+  tracker's settings and takes the tracker's modes, and it pulses ``ho_init``
+  only for an ``INIT`` that the scheduler allows (``init_allowed``).
+- The top level takes the scheduler's training request while ``CTRL.AUTO``
+  is set, and shows ``beam_mast`` in ``m_beam_tid`` for automatic beams.
+
+Doppler tracker
+~~~~~~~~~~~~~~~
+
+- The tracker reads ``load_pending``, ``load_delta`` (held from the start of
+  the load), ``beam_mast`` and ``beam_mast_valid`` from the scheduler and
+  ``ctrl_auto``. Its settings come from ``lsbf_regs_ho``.
+- It does not use ``phi_meas2``, because ``resid_freq`` already holds the
+  phase difference of the two sequences, nor the geometry's ``geo_ts``. The
+  prediction is taken to refer to the ``geo_valid`` cycle, which keeps a
+  prediction computed across a timestamp load in the new time base.
