@@ -86,7 +86,32 @@ Units
    * - ``lsbf_delay``
      - fixed delay line
    * - ``lsbf_ram_sp``, ``lsbf_ram_1r1w``
-     - RAM wrappers
+     - RAM wrappers, flip-flops up to 4,096 bits and ASAP7 macros above
+   * - ``lsbf_recip``
+     - pipelined reciprocal, shared by the correlator, solver and geometry
+   * - ``lsbf_spreader``, ``lsbf_tx_input``, ``lsbf_tx_rotator``,
+       ``lsbf_tx_element``
+     - transmit path: readiness, inverse map, pre-rotation, spreading,
+       transmit gain, calibration
+   * - ``lsbf_correlator``, ``lsbf_corr_lane``, ``lsbf_corr_beam``,
+       ``lsbf_corr_elem``, ``lsbf_corr_snap``, ``lsbf_train_manual``
+     - training RAM, one lane per beam (beam correlation, channel vector,
+       snapshots, phases), manual window timer
+   * - ``lsbf_solver`` and ``lsbf_solver_*``, ``lsbf_cordic_replay``
+     - Givens QR on CORDIC cell engines, triangular solves, normalization,
+       weak and fallback tests
+   * - ``lsbf_coef_gen`` and ``lsbf_coef_gen_*``, ``lsbf_lagrange``
+     - steering, Lagrange taps, rotation, normalization, transmit gain,
+       shadow writes, re-steering
+   * - ``lsbf_geometry``, ``lsbf_nav_input``, ``lsbf_geo_*``
+     - navigation records, mast table, extrapolation, range, direction,
+       Doppler and rate
+   * - ``lsbf_handover``, ``lsbf_ho_*``
+     - roles, training windows, swaps, re-steering, handover commits
+   * - ``lsbf_tracker``, ``lsbf_trk_mul``
+     - per-beam acquisition and phase loop, NCO loads
+   * - ``lsbf_regs_adapt``, ``lsbf_regs_nav``, ``lsbf_regs_ho``
+     - register windows of the adaptive loop, navigation and handover
 
 Internal register bus
 ---------------------
