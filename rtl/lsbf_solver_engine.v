@@ -83,15 +83,16 @@ module lsbf_solver_engine #(
     s1_phase_dirs <= op_phase_dirs;
   end
 
+  // Keep the banks idle in reset, because the first edge still sees the state from before it
   lsbf_ram_1r1w #(
       .DEPTH(2 * DEPTH),
       .WIDTH(2 * MANT_W)
   ) u_xbank (
       .clk    (clk),
-      .wr_en  (xw_en),
+      .wr_en  (xw_en && rst_n),
       .wr_addr(xw_addr),
       .wr_data(xw_data),
-      .rd_en  (op_valid),
+      .rd_en  (op_valid && rst_n),
       .rd_addr(op_xaddr),
       .rd_data(xbank_rd_data)
   );
@@ -222,10 +223,10 @@ module lsbf_solver_engine #(
       .WIDTH(2 * MANT_W)
   ) u_rbank (
       .clk    (clk),
-      .wr_en  (res_valid_int),
+      .wr_en  (res_valid_int && rst_n),
       .wr_addr(res_side_reg[ADDR_W-1:0]),
       .wr_data(r_new),
-      .rd_en  (rbank_qr_rd | sv_rd_en),
+      .rd_en  ((rbank_qr_rd | sv_rd_en) && rst_n),
       .rd_addr(rbank_qr_rd ? gain_side[ADDR_W-1:0] : sv_rd_addr),
       .rd_data(rbank_rd_data)
   );
