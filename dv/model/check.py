@@ -9,7 +9,10 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import adapt_model  # noqa: E402
 import lsbf_model as model  # noqa: E402
+import nav_model  # noqa: E402
+import tx_model  # noqa: E402
 
 SHOW = 20
 KAISER_BETA = 20.0
@@ -190,7 +193,11 @@ def compare_reads(prediction, tally):
             tally.skip("read data not fixed at the sampled cycle")
         elif read.mask != 0xFFFFFFFF:
             tally.skip("read data bits not fixed at the sampled cycle")
-        if (event.data ^ read.value) & read.mask:
+        unknown = getattr(event, "unknown", 0)
+        if unknown & read.mask:
+            tally.fail(event.cycle, label, "%08x (mask %08x)" % (read.value, read.mask),
+                       "%08x with unknown bits %08x" % (event.data, unknown))
+        elif (event.data ^ read.value) & read.mask:
             tally.fail(event.cycle, label, "%08x (mask %08x)" % (read.value, read.mask),
                        "%08x" % event.data)
         else:
@@ -303,9 +310,15 @@ def run_measures(log, tally, tag_index):
                            "%d on %d samples" % (lat[j], len(wrong)))
             else:
                 tally.ok()
+        elif name == "TX_LATENCY":
+            tx_model.measure_latency(words, where, log, tally)
+        elif name == "RESID_FREQ":
+            nav_model.measure_resid(words, where, tally, log)
+        elif name in adapt_model.MEASURES:
+            pass
         else:
             print("check: error: %s: unknown measurement %s" % (where, name))
-            tally.fail(-1, "MEASURE", "SFDR or LATENCY", name)
+            tally.fail(-1, "MEASURE", "SFDR, LATENCY, TX_LATENCY or RESID_FREQ", name)
 
 
 # ---------------------------------------------------------------------------
@@ -344,7 +357,12 @@ def check(folder):
     compare_writes(prediction, tally)
     compare_reads(prediction, tally)
     compare_irq(log, prediction, tally)
+    if getattr(log, "tx", None) is not None:
+        print("check: comparing transmit samples")
+        tx_model.compare(log, log.tx, prediction, prediction.tx_paths, tally)
+    nav_model.compare(prediction, tally, log)
     run_measures(log, tally, tag_index)
+    adapt_model.check_log(log, prediction, tally, folder)
 
     for reason, count in sorted(tally.skipped.items()):
         print("check: unchecked %d %s" % (count, reason))

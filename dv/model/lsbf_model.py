@@ -5,11 +5,15 @@ import os
 
 import numpy as np
 
+import adapt_model
+import nav_model
+
 # Fixed timing
 A = 16
 D_MIN = 20
 D_LOAD = 17
 L_RX = 28
+L_TX = 25
 RST_LEN = 16
 # A read returns the state of the cycle this many cycles before RVALID rises
 READ_LAG = 3
@@ -141,6 +145,10 @@ ELEM_REGS = {
     0x20: "TX_CAL_Q",
 }
 BEAM_CFG_MASK = 0xFF33
+# SHIFT0 and SHIFT1: receive shift, transmit shift and transmit mantissa
+SHIFT_MASK = 0x00FF1F1F
+SHIFT_RESET = 0x00800700
+RX_SHIFT_MASK = 0x1F
 CMD_CTRL_MASK = 0x133
 
 INFINITY = 1 << 62
@@ -737,6 +745,20 @@ def _hex(token, where):
         raise LogError("%s: not a hex number: %r" % (where, token))
 
 
+def _hex_unknown(token, where):
+    """Read data as a value and a mask of unknown bits, an X or Z digit counting as four."""
+    value = 0
+    unknown = 0
+    for digit in token:
+        value <<= 4
+        unknown <<= 4
+        if digit in "xXzZ":
+            unknown |= 0xF
+        else:
+            value |= _hex(digit, where)
+    return value, unknown
+
+
 def read_params(path):
     values = {}
     measures = []
@@ -798,6 +820,10 @@ def read_events(path):
                 raise LogError("%s: short line" % where)
             cycle = _hex(words[0], where)
             kind = words[1]
+            unknown = 0
+            if kind == "R" and len(words) == 5:
+                data, unknown = _hex_unknown(words[3], where)
+                words[3] = "%x" % data
             fields = [_hex(w, where) for w in words[2:]]
             expected = {"W": 4, "R": 3, "F": 0, "RSTN": 1, "IRQ": 1, "END": 0}
             if kind not in expected or len(fields) != expected[kind]:
@@ -808,6 +834,7 @@ def read_events(path):
             elif kind == "R":
                 event = Event("R", cycle, fields[0], fields[1], resp=fields[2],
                               line=number)
+                event.unknown = unknown
             elif kind in ("RSTN", "IRQ"):
                 event = Event(kind, cycle, value=fields[0], line=number)
             else:
@@ -853,6 +880,11 @@ def read_log(folder):
         raise LogError("%s: no END line" % os.path.join(folder, "ev.txt"))
     log = Log(params, valid, data, events, outputs, max(ends), values)
     log.measures = measures
+    if values.get("LOG_TX") == "1":
+        import tx_model
+        log.tx = tx_model.read_tx_log(folder, params)
+        log.events.extend(nav_model.read_nav_events(os.path.join(folder, "nav.txt")))
+        log.events.sort(key=lambda e: e.cycle)
     return log
 
 
@@ -928,7 +960,7 @@ class ControlModel:
         self.cmd_arg1 = 0
         self.cmd_ctrl = 0
         self.beam_cfg = [0] * n_beam
-        self.shift = [[0, 0] for _ in range(n_beam)]
+        self.shift = [[SHIFT_RESET, SHIFT_RESET] for _ in range(n_beam)]
         self.dc = [0] * n_elem
         self.gain_i = [0x10000] * n_elem
         self.gain_q = [0] * n_elem
@@ -936,6 +968,8 @@ class ControlModel:
         self.tx_cal_i = [0x10000] * n_elem
         self.tx_cal_q = [0] * n_elem
         self.coef = np.zeros((2, n_beam, n_elem, n_tap, 2), dtype=np.int64)
+        self.adapt = adapt_model.AdaptRegs(params)
+        self.nav = nav_model.NavRegs(params, start, events)
         self.now_hi_latch = 0
 
         # Time base
@@ -985,6 +1019,7 @@ class ControlModel:
                          ("DC", "GAIN_I", "GAIN_Q", "SKEW", "ELEM_EN", "MAST")}
         self.bank_segments = [[(start, self.coef[0, b].copy(), 0)]
                               for b in range(n_beam)]
+        self.bank_shift_words = [[(start, SHIFT_RESET)] for b in range(n_beam)]
         self.nco_loads = [[] for _ in range(n_beam)]
         self.map_changes = []
         self.applies = []
@@ -1034,6 +1069,12 @@ class ControlModel:
         params = self.params
         if addr & 3:
             return ("unchecked", "unaligned address")
+        adapt_where = adapt_model.decode(addr, params)
+        if adapt_where is not None:
+            return adapt_where
+        nav_where = nav_model.decode(addr, params)
+        if nav_where is not None:
+            return nav_where
         if addr < 0x100:
             name = GLOBAL_REGS.get(addr)
             return ("global", name) if name else ("error",)
@@ -1074,6 +1115,10 @@ class ControlModel:
             return None
         if where[0] == "error":
             return SLVERR
+        if where[0] == "adapt":
+            return self.adapt.judge_write(where, event, self)
+        if where[0] == "nav":
+            return self.nav.judge_write(where, event, self)
         if where[0] == "coef":
             _, bank, beam = where[:3]
             if bank == self.master[beam] or self.shadow[beam] != FREE:
@@ -1105,6 +1150,12 @@ class ControlModel:
         where = self.decode(event.addr)
         if where[0] in ("unchecked", "error"):
             return
+        if where[0] == "adapt":
+            self.adapt.apply_write(where, event, resp, cycle, self)
+            return
+        if where[0] == "nav":
+            self.nav.apply_write(where, event, resp, cycle, self)
+            return
         data = event.data
         strb = event.strb
         bits = data & strobe_mask(strb)
@@ -1126,7 +1177,7 @@ class ControlModel:
                     self.settings["MAST"].append((cycle, beam, new >> 8 & 0xFF))
             elif name in ("SHIFT0", "SHIFT1") and resp == OKAY:
                 bank = 0 if name == "SHIFT0" else 1
-                self.shift[beam][bank] = merge(self.shift[beam][bank], data, strb, 0x1F)
+                self.shift[beam][bank] = merge(self.shift[beam][bank], data, strb, SHIFT_MASK)
             return
         if where[0] == "elem":
             elem = where[2]
@@ -1153,6 +1204,7 @@ class ControlModel:
         n_beam = self.params.n_beam
         if name == "CTRL":
             self.ctrl = merge(self.ctrl, data, strb, 0x6)
+            self.adapt.ctrl_written(cycle, self.ctrl)
         elif name == "RESET":
             if bits & 1 and not self.in_reset(self.rx_end, cycle):
                 self.rx_end = cycle + RST_LEN
@@ -1168,6 +1220,7 @@ class ControlModel:
                 self.arm_reg.set(cycle, cycle, 1)
             if bits & 2:
                 self.count_clears.append(cycle)
+                self.nav.count_clear(cycle)
                 self.unknown_cmd_bits.append((cycle, cycle + 1))
         elif name == "INT_STAT":
             self.interrupts.write_clear(cycle, bits & IRQ_ALL)
@@ -1224,12 +1277,27 @@ class ControlModel:
         if where[0] == "error":
             self.reads.append(ReadPrediction(event, SLVERR, 0))
             return
+        if where[0] == "adapt":
+            resp, value, mask = self.adapt.read(where, cycle)
+            self.reads.append(ReadPrediction(event, resp, value, mask,
+                                             note=adapt_model.describe(where)))
+            return
+        if where[0] == "nav":
+            resp, value, mask = self.nav.read(where, event, cycle, self)
+            self.reads.append(ReadPrediction(event, resp, value, mask, note=str(where[2])))
+            return
         if where[0] == "coef":
             _, bank, beam, elem, tap, part = where
+            if self.adapt.learn_coef(self, event, where, cycle):
+                self.reads.append(ReadPrediction(event, OKAY, 0, 0, note="generated"))
+                return
             value = int(self.coef[bank, beam, elem, tap, part])
             self.reads.append(ReadPrediction(event, OKAY, value))
             return
         kind, name, index = (where + (None,))[:3]
+        if self.adapt.learn_register(self, event, name, index, cycle):
+            self.reads.append(ReadPrediction(event, OKAY, 0, 0, note="generated"))
+            return
         value = self.register_value(kind, name, index, cycle)
         if value == "deferred":
             self.deferred.append((event, kind, name, index, cycle))
@@ -1280,7 +1348,7 @@ class ControlModel:
             return (params.n_elem | params.n_beam << 8 | params.n_tap << 12
                     | params.n_mast << 16)
         if name == "CAP1":
-            return (L_RX | D_MIN << 16 | A << 24, 0xFFFF00FF)
+            return L_RX | L_TX << 8 | D_MIN << 16 | A << 24
         if name == "CTRL":
             return self.ctrl
         if name == "RESET":
@@ -1428,7 +1496,8 @@ class ControlModel:
                 continue
             bank = 1 - self.master[beam]
             self.bank_segments[beam].append(
-                (sample, self.coef[bank, beam].copy(), self.shift[beam][bank]))
+                (sample, self.coef[bank, beam].copy(), self.shift[beam][bank] & RX_SHIFT_MASK))
+            self.bank_shift_words[beam].append((sample, self.shift[beam][bank]))
             self.later(cycle + 1, self._flip(beam, cycle + 1 + GUARD_LEN))
         if swap_mask:
             self.hw_event(IRQ_SWAP_DONE, cycle)
@@ -1775,6 +1844,8 @@ class Datapath:
         oi, oq, osat = rotate(zi, zq, cos, sin)
         self.zi = zi
         self.zq = zq
+        self.aligned_i = xi
+        self.aligned_q = xq
         self.out_i = oi
         self.out_q = oq
 
@@ -1845,6 +1916,8 @@ class Prediction:
         self.irq_concrete = None
         self.epochs = []
         self.unchecked_regions = []
+        self.tx_paths = []
+        self.nav_regs = []
 
 
 def epochs_of(log):
@@ -1870,7 +1943,7 @@ def epochs_of(log):
         if last < first:
             continue
         inside = [e for e in log.events
-                  if first <= e.cycle <= last and e.kind in ("W", "R", "F")]
+                  if first <= e.cycle <= last and e.kind in ("W", "R", "F", "NAV")]
         epochs.append((first, last, inside))
     return epochs
 
@@ -1885,8 +1958,15 @@ def predict(log):
     for first, last, events in epochs_of(log):
         control = ControlModel(params, first, last, events)
         control.run()
+        control.nav.advance(control.stop, control)
+        result.nav_regs.append(control.nav)
         datapath = Datapath(params, control, log.valid, log.data)
         datapath.run()
+        if getattr(log, "tx", None) is not None:
+            import tx_model
+            path = tx_model.TxPath(params, control, datapath, events, log.tx)
+            path.run()
+            result.tx_paths.append(path)
         control.interrupts.run()
         result.epochs.append((control, datapath))
 
@@ -1894,6 +1974,8 @@ def predict(log):
         for event, _, name, index, cycle in control.deferred:
             if name == "INT_STAT":
                 value, mask = control.interrupts.status(cycle)
+                mask &= ~control.adapt.int_stat_mask(cycle)
+                mask &= ~control.nav.int_stat_mask(cycle)
                 control.reads.append(ReadPrediction(event, OKAY, value, mask, name))
                 continue
             value = datapath.counter(name, index).value(cycle)
@@ -1901,6 +1983,7 @@ def predict(log):
                 control.reads.append(ReadPrediction(event, OKAY, 0, 0, name))
             else:
                 control.reads.append(ReadPrediction(event, OKAY, value, 0xFFFFFFFF, name))
+        nav_model.release_auto(result, control, datapath, events, READ_LAG)
         for event in events:
             if event.kind == "W":
                 result.writes.append((event, control.write_resp.get(id(event))))

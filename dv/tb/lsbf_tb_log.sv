@@ -31,6 +31,14 @@ module lsbf_tb_log #(
     input  logic            [64*N_BEAM-1:0] m_beam_tuser,
     input  logic            [16*N_BEAM-1:0] m_beam_tid,
     input  logic                            irq,
+    input  logic            [   N_BEAM-1:0] s_tx_tvalid,
+    input  logic            [   N_BEAM-1:0] s_tx_tready,
+    input  logic            [32*N_BEAM-1:0] s_tx_tdata,
+    input  logic            [   N_ELEM-1:0] m_elem_tvalid,
+    input  logic            [32*N_ELEM-1:0] m_elem_tdata,
+    input  logic                            s_nav_tvalid,
+    input  logic                            s_nav_tready,
+    input  logic            [        159:0] s_nav_tdata,
     // State of the cycle just sampled, stable from one falling edge to the next
     output logic                            obs_started,
     output longint unsigned                 obs_cyc,
@@ -72,6 +80,12 @@ module lsbf_tb_log #(
   int fd_in = 0;
   int fd_ev = 0;
   int fd_out = 0;
+
+  // Transmit and navigation logs, opened when the bench asks before cycle 0
+  bit log_tx = 0;
+  int fd_tx = 0;
+  int fd_elem = 0;
+  int fd_nav = 0;
 
   // Cycle and time base
   bit seen_low = 0;
@@ -158,6 +172,14 @@ module lsbf_tb_log #(
     fd_out = $fopen({dir, "/out.txt"}, "w");
     if (fd_params == 0 || fd_in == 0 || fd_ev == 0 || fd_out == 0)
       $fatal(1, "log: cannot open the log files in %s", dir);
+    if (log_tx) begin
+      fd_tx   = $fopen({dir, "/tx.txt"}, "w");
+      fd_elem = $fopen({dir, "/elem.txt"}, "w");
+      fd_nav  = $fopen({dir, "/nav.txt"}, "w");
+      if (fd_tx == 0 || fd_elem == 0 || fd_nav == 0)
+        $fatal(1, "log: cannot open the transmit logs in %s", dir);
+      $fdisplay(fd_params, "LOG_TX 1");
+    end
   endfunction
 
   function automatic void param_line(string line);
@@ -171,6 +193,12 @@ module lsbf_tb_log #(
     if (fd_in != 0) $fclose(fd_in);
     if (fd_ev != 0) $fclose(fd_ev);
     if (fd_out != 0) $fclose(fd_out);
+    if (fd_tx != 0) $fclose(fd_tx);
+    if (fd_elem != 0) $fclose(fd_elem);
+    if (fd_nav != 0) $fclose(fd_nav);
+    fd_tx = 0;
+    fd_elem = 0;
+    fd_nav = 0;
     fd_params = 0;
     fd_in = 0;
     fd_ev = 0;
@@ -279,6 +307,20 @@ module lsbf_tb_log #(
       line = $sformatf("%0h %0h", cyc, s_elem_tvalid);
       for (int e = 0; e < N_ELEM; e++) line = {line, $sformatf(" %08h", s_elem_tdata[32*e+:32])};
       $fdisplay(fd_in, "%s", line);
+
+      // Log the transmit inputs, element outputs and navigation transfers
+      if (fd_tx != 0) begin
+        line = $sformatf("%0h %0h %0h", cyc, s_tx_tready, s_tx_tvalid);
+        for (int p = 0; p < N_BEAM; p++) line = {line, $sformatf(" %08h", s_tx_tdata[32*p+:32])};
+        $fdisplay(fd_tx, "%s", line);
+      end
+      if (fd_elem != 0 && m_elem_tvalid !== '0) begin
+        line = $sformatf("%0h %0h", cyc, m_elem_tvalid);
+        for (int e = 0; e < N_ELEM; e++) line = {line, $sformatf(" %08h", m_elem_tdata[32*e+:32])};
+        $fdisplay(fd_elem, "%s", line);
+      end
+      if (fd_nav != 0 && s_nav_tvalid === 1'b1 && s_nav_tready !== 1'b0)
+        $fdisplay(fd_nav, "%0h %0h %040h", cyc, s_nav_tready, s_nav_tdata);
 
       // Follow the AXI handshakes
       if (s_axil_awvalid && s_axil_awready) aw_addr = s_axil_awaddr;

@@ -243,6 +243,7 @@ module tb_lsbf #(
       .N_ELEM(N_ELEM)
   ) u_array (
       .clk          (clk),
+      .rst_n        (rst_n),
       .s_elem_tvalid(s_elem_tvalid),
       .s_elem_tdata (s_elem_tdata)
   );
@@ -297,6 +298,14 @@ module tb_lsbf #(
       .m_beam_tuser  (m_beam_tuser),
       .m_beam_tid    (m_beam_tid),
       .irq           (irq),
+      .s_tx_tvalid   (s_tx_tvalid),
+      .s_tx_tready   (s_tx_tready),
+      .s_tx_tdata    (s_tx_tdata),
+      .m_elem_tvalid (m_elem_tvalid),
+      .m_elem_tdata  (m_elem_tdata),
+      .s_nav_tvalid  (s_nav_tvalid),
+      .s_nav_tready  (s_nav_tready),
+      .s_nav_tdata   (s_nav_tdata),
       .obs_started   (obs_started),
       .obs_cyc       (obs_cyc),
       .obs_now       (obs_now),
@@ -512,6 +521,64 @@ module tb_lsbf #(
     u_array.set_dead(elem, dead);
   endtask
 
+  // Directional source from (u, v) at its own carrier, optionally the desired one
+  task automatic elem_wave_source(input real u, input real v, input real power_db,
+                                  input real delay_s, input real doppler_hz, input real carrier_hz,
+                                  input bit desired);
+    u_array.wave_add(u, v, power_db, delay_s, doppler_hz, carrier_hz, desired);
+  endtask
+
+  // Element position in reference wavelengths, as the POS registers hold it
+  task automatic elem_position(input int elem, input real x_wl, input real y_wl);
+    u_array.set_position(elem, x_wl, y_wl);
+  endtask
+
+  // Training sequence of a mast, random QPSK of the given rms
+  task automatic mast_sequence(input int mast, input int length, input real rms);
+    u_array.mast_sequence(mast, length, rms);
+  endtask
+
+  function automatic logic [31:0] mast_train_word(input int mast, input int k);
+    return u_array.mast_word(mast, k);
+  endfunction
+
+  // Mast at a fixed direction, power over the reference, delay, Doppler, carrier, frame offset
+  task automatic mast_static(input int mast, input real u, input real v, input real power_db,
+                             input real delay_s, input real doppler_hz, input real carrier_hz,
+                             input int offset);
+    u_array.mast_static(mast, u, v, power_db, delay_s, doppler_hz, carrier_hz, offset);
+  endtask
+
+  // Mast pass: train at x0 in bench cycle cycle0 with velocity and acceleration along x,
+  // mast at along-track position, lateral offset and height, all in metres
+  task automatic mast_pass(input int mast, input longint cycle0, input real x0_m,
+                           input real vel_mps, input real acc_mps2, input real along_m,
+                           input real lateral_m, input real height_m, input real carrier_hz,
+                           input real power_db, input int offset);
+    u_array.mast_pass(mast, cycle0, x0_m, vel_mps, acc_mps2, along_m, lateral_m, height_m,
+                      carrier_hz, power_db, offset);
+  endtask
+
+  task automatic mast_off(input int mast);
+    u_array.mast_off(mast);
+  endtask
+
+  // Frame boundaries of the training sequences in bench cycles, and their spacing
+  task automatic mast_frames(input longint first_cycle, input longint frame_len,
+                             input longint spacing);
+    u_array.set_frames(first_cycle, frame_len, spacing);
+  endtask
+
+  // True geometry of a mast in the cycle now starting
+  task automatic mast_truth(input int mast, output real u, output real v, output real delay_s,
+                            output real doppler_hz, output real range_m);
+    u = u_array.mast_now_u[mast];
+    v = u_array.mast_now_v[mast];
+    delay_s = u_array.mast_now_delay_s[mast];
+    doppler_hz = u_array.mast_now_doppler_hz[mast];
+    range_m = u_array.mast_now_range_m[mast];
+  endtask
+
   function automatic bit elem_any_valid_in_flight();
     return u_array.recent_valid(L_RX + SKEW_MAX + 4);
   endfunction
@@ -546,6 +613,9 @@ module tb_lsbf #(
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
 
     void'($system({"mkdir -p ", log_dir}));
+
+    // Log the transmit and navigation ports, so every test checks them
+    u_log.log_tx = 1;
     u_log.open_logs(log_dir);
     u_log.param_line($sformatf("N_ELEM %0d", N_ELEM));
     u_log.param_line($sformatf("N_BEAM %0d", N_BEAM));

@@ -38,6 +38,28 @@ localparam logic [15:0] CTL_REG_CANCEL_CNT = 16'h0088;
 localparam logic [15:0] CTL_REG_SHADOW_CTRL = 16'h008C;
 localparam logic [15:0] CTL_REG_SHADOW_STATE = 16'h0090;
 localparam logic [15:0] CTL_REG_BEAM_MAP = 16'h0094;
+localparam logic [15:0] CTL_REG_TRAIN_SPACING = 16'h0098;
+localparam logic [15:0] CTL_REG_LOAD = 16'h009C;
+localparam logic [15:0] CTL_REG_Q_THRESH = 16'h00A0;
+localparam logic [15:0] CTL_REG_PEAK_THRESH = 16'h00A4;
+localparam logic [15:0] CTL_REG_TX_LEVEL = 16'h00A8;
+localparam logic [15:0] CTL_REG_FS_REF = 16'h00AC;
+localparam logic [15:0] CTL_REG_NAV_CTRL = 16'h00C0;
+localparam logic [15:0] CTL_REG_COAST_AGE = 16'h00C4;
+localparam logic [15:0] CTL_REG_MAX_AGE = 16'h00C8;
+localparam logic [15:0] CTL_REG_SAMPLE_RATE = 16'h00CC;
+localparam logic [15:0] CTL_REG_NAV_STATUS = 16'h00D0;
+localparam logic [15:0] CTL_REG_PRED_POS = 16'h00D4;
+localparam logic [15:0] CTL_REG_PRED_VEL = 16'h00D8;
+localparam logic [15:0] CTL_REG_PRED_TS = 16'h00DC;
+localparam logic [15:0] CTL_REG_HO_CTRL = 16'h00E0;
+localparam logic [15:0] CTL_REG_HO_CFG = 16'h00E4;
+localparam logic [15:0] CTL_REG_HO_MARGIN = 16'h00E8;
+localparam logic [15:0] CTL_REG_TRK_GAIN = 16'h00EC;
+localparam logic [15:0] CTL_REG_TRK_CFG = 16'h00F0;
+localparam logic [15:0] CTL_REG_TRK_ACQ = 16'h00F4;
+localparam logic [15:0] CTL_REG_HO_STATUS = 16'h00F8;
+localparam logic [15:0] CTL_REG_TRK_STATUS = 16'h00FC;
 
 // Per-beam registers, from 0x100 + 0x40 b
 localparam logic [15:0] CTL_BEAM_WINDOW = 16'h0100;
@@ -48,7 +70,15 @@ localparam logic [15:0] CTL_BEAM_CFG = 16'h0C;
 localparam logic [15:0] CTL_BEAM_SHIFT0 = 16'h10;
 localparam logic [15:0] CTL_BEAM_SHIFT1 = 16'h14;
 localparam logic [15:0] CTL_BEAM_OUT_SAT_CNT = 16'h18;
-localparam logic [15:0] CTL_BEAM_LAST = 16'h18;
+localparam logic [15:0] CTL_BEAM_TRAIN_OFFSET = 16'h1C;
+localparam logic [15:0] CTL_BEAM_TRAIN_CFG = 16'h20;
+localparam logic [15:0] CTL_BEAM_DIR = 16'h24;
+localparam logic [15:0] CTL_BEAM_CARRIER = 16'h28;
+localparam logic [15:0] CTL_BEAM_TRAIN_CTRL = 16'h2C;
+localparam logic [15:0] CTL_BEAM_TRAIN_STAT = 16'h30;
+localparam logic [15:0] CTL_BEAM_RESID_FREQ = 16'h34;
+localparam logic [15:0] CTL_BEAM_PHI_MEAS = 16'h38;
+localparam logic [15:0] CTL_BEAM_THETA_REF = 16'h3C;
 
 // Per-element registers, from 0x800 + 0x40 e
 localparam logic [15:0] CTL_ELEM_WINDOW = 16'h0800;
@@ -61,12 +91,14 @@ localparam logic [15:0] CTL_ELEM_SAT_CNT = 16'h14;
 localparam logic [15:0] CTL_ELEM_MISS_CNT = 16'h18;
 localparam logic [15:0] CTL_ELEM_TX_CAL_I = 16'h1C;
 localparam logic [15:0] CTL_ELEM_TX_CAL_Q = 16'h20;
-localparam logic [15:0] CTL_ELEM_LAST = 16'h20;
+localparam logic [15:0] CTL_ELEM_POS = 16'h24;
+localparam logic [15:0] CTL_ELEM_LAST = 16'h24;
 
 // Other windows
 localparam logic [15:0] CTL_MAST_WINDOW = 16'h1000;
 localparam logic [15:0] CTL_TRAIN_WINDOW = 16'h2000;
 localparam logic [15:0] CTL_CHAN_WINDOW = 16'h3000;
+localparam logic [15:0] CTL_WEIGHT_WINDOW = 16'h3400;
 localparam logic [15:0] CTL_COEF_WINDOW = 16'h4000;
 localparam logic [15:0] CTL_SNAP_WINDOW = 16'h8000;
 
@@ -75,6 +107,7 @@ localparam int CTL_A = 16;
 localparam int CTL_D_MIN = 20;
 localparam int CTL_D_LOAD = 17;
 localparam int CTL_L_RX = 28;
+localparam int CTL_L_TX = 25;
 localparam int CTL_RST_LEN = 16;
 localparam int CTL_GUARD_LEN = 64;
 localparam int CTL_QUEUE_DEPTH = 16;
@@ -83,6 +116,10 @@ localparam int CTL_JUDGE_BEFORE_B = 2;
 // Codes
 localparam logic [31:0] CTL_ID_VALUE = 32'h4C53_4246;
 localparam logic [31:0] CTL_VERSION_VALUE = 32'h0001_0000;
+localparam logic [31:0] CTL_SHIFT_RESET = 32'h0080_0700;
+localparam logic [31:0] CTL_SHIFT_FIELDS = 32'h00FF_1F1F;
+localparam logic [31:0] CTL_TRAIN_CFG_RESET = 32'h0004_0100;
+localparam logic [31:0] CTL_TRAIN_CFG_FIELDS = 32'h03FF_F1FF;
 localparam logic [1:0] CTL_OKAY = 2'b00;
 localparam logic [1:0] CTL_SLVERR = 2'b10;
 localparam int CTL_KIND_SWAP = 0;
@@ -106,6 +143,7 @@ localparam int CTL_IRQ_CANCEL = 2;
 localparam int CTL_IRQ_SWAP_REFUSED = 3;
 localparam int CTL_IRQ_CMD_INVALID = 4;
 localparam int CTL_IRQ_TS_LOADED = 5;
+localparam int CTL_IRQ_TX_UNDERFLOW = 7;
 localparam int CTL_IRQ_SWAP_DONE = 20;
 localparam int CTL_IRQ_BITS = 21;
 localparam logic [31:0] CTL_IRQ_ALL = 32'h001F_FFFF;
@@ -136,7 +174,7 @@ typedef struct {
 // Bench copy of the beam state
 int ctl_master[N_BEAM];
 logic [35:0] ctl_coef[2][N_BEAM][N_ELEM][N_TAP];
-logic [4:0] ctl_shift[2][N_BEAM];
+logic [31:0] ctl_shift[2][N_BEAM];
 
 // Timing learnt from the block
 int ctl_push_lat = -1;
@@ -173,12 +211,18 @@ longint unsigned ctl_quiet_lo = 1;
 longint unsigned ctl_quiet_hi = 0;
 int ctl_quiet_hits = 0;
 
+// Cycles in which s_tx_tready or s_nav_tready must be low, then high
+longint unsigned ctl_tx_low[2] = '{1, 0};
+longint unsigned ctl_tx_high[2] = '{1, 0};
+longint unsigned ctl_nav_low[2] = '{1, 0};
+longint unsigned ctl_nav_high[2] = '{1, 0};
+
 initial begin
   for (int b = 0; b < N_BEAM; b++) begin
     ctl_master[b] = 0;
     ctl_rec_n[b] = 0;
-    ctl_shift[0][b] = '0;
-    ctl_shift[1][b] = '0;
+    ctl_shift[0][b] = CTL_SHIFT_RESET;
+    ctl_shift[1][b] = CTL_SHIFT_RESET;
   end
 end
 
@@ -203,6 +247,16 @@ always @(posedge clk) begin
         end
       end
     end
+
+    // Check ready in the planned windows
+    if (c >= ctl_tx_low[0] && c <= ctl_tx_low[1] && s_tx_tready !== '0)
+      $error("[%0d] ctl: s_tx_tready %b in a transmit reset", c, s_tx_tready);
+    if (c >= ctl_tx_high[0] && c <= ctl_tx_high[1] && s_tx_tready !== '1)
+      $error("[%0d] ctl: s_tx_tready %b after a transmit reset", c, s_tx_tready);
+    if (c >= ctl_nav_low[0] && c <= ctl_nav_low[1] && s_nav_tready !== 1'b0)
+      $error("[%0d] ctl: s_nav_tready %b in a control-plane reset", c, s_nav_tready);
+    if (c >= ctl_nav_high[0] && c <= ctl_nav_high[1] && s_nav_tready !== 1'b1)
+      $error("[%0d] ctl: s_nav_tready %b after a control-plane reset", c, s_nav_tready);
 
     // Refuse transmit and navigation transfers while rst_n holds the block
     if (!rst_n && (s_tx_tready !== '0 || s_nav_tready !== 1'b0))
@@ -418,8 +472,9 @@ task automatic ctl_write_shadow(input int beam, input int kind, input logic [35:
       ctl_wr(ctl_coef_reg(bank, beam, e, k, 1), {14'd0, coef[35:18]});
     end
   end
-  ctl_shift[bank][beam] = 5'(shift);
-  ctl_wr(ctl_beam_reg(beam, bank == 0 ? CTL_BEAM_SHIFT0 : CTL_BEAM_SHIFT1), 32'(shift));
+  ctl_shift[bank][beam] = (CTL_SHIFT_RESET & ~32'h1F) | 32'(shift);
+  ctl_wr(ctl_beam_reg(beam, bank == 0 ? CTL_BEAM_SHIFT0 : CTL_BEAM_SHIFT1),
+         ctl_shift[bank][beam]);
 endtask
 
 // Commands
@@ -753,7 +808,12 @@ function automatic logic [31:0] ctl_cap0();
 endfunction
 
 function automatic logic [31:0] ctl_cap1();
-  return 32'(CTL_L_RX) | 32'(CTL_D_MIN) << 16 | 32'(CTL_A) << 24;
+  return 32'(CTL_L_RX) | 32'(CTL_L_TX) << 8 | 32'(CTL_D_MIN) << 16 | 32'(CTL_A) << 24;
+endfunction
+
+// Elements half a wavelength apart centred on the origin, X with 12 fraction bits
+function automatic logic [31:0] ctl_pos_reset(int elem);
+  return {16'd0, 16'((2 * elem - (N_ELEM - 1)) * 1024)};
 endfunction
 
 task automatic ctl_reg_table(ref ctl_reg_t regs[$]);
@@ -763,7 +823,7 @@ task automatic ctl_reg_table(ref ctl_reg_t regs[$]);
   regs.push_back('{CTL_REG_ID, CTL_RO, CTL_ID_VALUE, '1, '1, "ID"});
   regs.push_back('{CTL_REG_VERSION, CTL_RO, CTL_VERSION_VALUE, '1, '1, "VERSION"});
   regs.push_back('{CTL_REG_CAP0, CTL_HWINIT, ctl_cap0(), '1, '1, "CAP0"});
-  regs.push_back('{CTL_REG_CAP1, CTL_HWINIT, ctl_cap1(), 32'hFFFF_00FF, '1, "CAP1"});
+  regs.push_back('{CTL_REG_CAP1, CTL_HWINIT, ctl_cap1(), '1, '1, "CAP1"});
   regs.push_back('{CTL_REG_CTRL, CTL_RW, '0, '1, 32'h6, "CTRL"});
   regs.push_back('{CTL_REG_RESET, CTL_RWAC, '0, '1, 32'h7, "RESET"});
   regs.push_back('{CTL_REG_CMD, CTL_RWAC, '0, '1, 32'h3, "CMD"});
@@ -798,6 +858,31 @@ task automatic ctl_reg_table(ref ctl_reg_t regs[$]);
   regs.push_back('{CTL_REG_SHADOW_STATE, CTL_RO, '0, '1, 32'hF_00FF, "SHADOW_STATE"});
   regs.push_back('{CTL_REG_BEAM_MAP, CTL_RO, ctl_map_identity(), '1, 32'h0FFF_0FFF, "BEAM_MAP"});
 
+  // Adaptive loop, navigation, handover and tracker globals
+  regs.push_back('{CTL_REG_TRAIN_SPACING, CTL_RW, 32'd8000, '1, '1, "TRAIN_SPACING"});
+  regs.push_back('{CTL_REG_LOAD, CTL_RW, 32'h0010, '1, 32'hFFFF, "LOAD"});
+  regs.push_back('{CTL_REG_Q_THRESH, CTL_RW, 32'h1000, '1, 32'hFFFF, "Q_THRESH"});
+  regs.push_back('{CTL_REG_PEAK_THRESH, CTL_RW, 32'h40, '1, 32'hFF, "PEAK_THRESH"});
+  regs.push_back('{CTL_REG_TX_LEVEL, CTL_RW, 32'h4000, '1, 32'hFFFF, "TX_LEVEL"});
+  regs.push_back('{CTL_REG_FS_REF, CTL_RW, 32'h03_A83B, '1, 32'hFF_FFFF, "FS_REF"});
+  regs.push_back('{CTL_REG_NAV_CTRL, CTL_RW, '0, '1, 32'hFF, "NAV_CTRL"});
+  regs.push_back('{CTL_REG_COAST_AGE, CTL_RW, 32'd4000000, '1, '1, "COAST_AGE"});
+  regs.push_back('{CTL_REG_MAX_AGE, CTL_RW, 32'd40000000, '1, '1, "MAX_AGE"});
+  regs.push_back('{CTL_REG_SAMPLE_RATE, CTL_RW, 32'd400000000, '1, '1, "SAMPLE_RATE"});
+  regs.push_back('{CTL_REG_NAV_STATUS, CTL_RO, '0, '1, 32'hFFFF_07FF, "NAV_STATUS"});
+  regs.push_back('{CTL_REG_PRED_POS, CTL_RO, '0, '1, '1, "PRED_POS"});
+  regs.push_back('{CTL_REG_PRED_VEL, CTL_RO, '0, '1, '1, "PRED_VEL"});
+  regs.push_back('{CTL_REG_PRED_TS, CTL_RO, '0, '1, '1, "PRED_TS"});
+  regs.push_back('{CTL_REG_HO_CTRL, CTL_RWAC, '0, '1, 32'h3, "HO_CTRL"});
+  regs.push_back('{CTL_REG_HO_CFG, CTL_RW, 32'h2020_0801 | CTL_BEAMS << 24, '1,
+                 32'h70FF_FFFF | CTL_BEAMS << 24, "HO_CFG"});
+  regs.push_back('{CTL_REG_HO_MARGIN, CTL_RW, 32'h800, '1, 32'hF_FFFF, "HO_MARGIN"});
+  regs.push_back('{CTL_REG_TRK_GAIN, CTL_RW, 32'h053E_14F9, '1, '1, "TRK_GAIN"});
+  regs.push_back('{CTL_REG_TRK_CFG, CTL_RW, 32'h1000_0000, '1, '1, "TRK_CFG"});
+  regs.push_back('{CTL_REG_TRK_ACQ, CTL_RW, 32'h10C7_0432, '1, '1, "TRK_ACQ"});
+  regs.push_back('{CTL_REG_HO_STATUS, CTL_RO, '0, '1, 32'h3FFF_FFDF, "HO_STATUS"});
+  regs.push_back('{CTL_REG_TRK_STATUS, CTL_RO, '0, '1, 32'h00FF_FFFF, "TRK_STATUS"});
+
   // Per-beam registers of the built beams
   for (int b = 0; b < N_BEAM; b++) begin
     regs.push_back('{ctl_beam_reg(b, CTL_BEAM_NCO_FREQ), CTL_RO, '0, '1, '1,
@@ -808,12 +893,30 @@ task automatic ctl_reg_table(ref ctl_reg_t regs[$]);
                    $sformatf("NCO_PHASE[%0d]", b)});
     regs.push_back('{ctl_beam_reg(b, CTL_BEAM_CFG), CTL_RW, '0, '1, 32'hFF33,
                    $sformatf("BEAM_CFG[%0d]", b)});
-    regs.push_back('{ctl_beam_reg(b, CTL_BEAM_SHIFT0), CTL_SHADOW_RW, '0, '1, 32'h1F,
-                   $sformatf("SHIFT0[%0d]", b)});
-    regs.push_back('{ctl_beam_reg(b, CTL_BEAM_SHIFT1), CTL_SHADOW_RW, '0, '1, 32'h1F,
-                   $sformatf("SHIFT1[%0d]", b)});
+    regs.push_back('{ctl_beam_reg(b, CTL_BEAM_SHIFT0), CTL_SHADOW_RW, CTL_SHIFT_RESET, '1,
+                   CTL_SHIFT_FIELDS, $sformatf("SHIFT0[%0d]", b)});
+    regs.push_back('{ctl_beam_reg(b, CTL_BEAM_SHIFT1), CTL_SHADOW_RW, CTL_SHIFT_RESET, '1,
+                   CTL_SHIFT_FIELDS, $sformatf("SHIFT1[%0d]", b)});
     regs.push_back('{ctl_beam_reg(b, CTL_BEAM_OUT_SAT_CNT), CTL_RO, '0, '1, 32'hFFFF,
                    $sformatf("OUT_SAT_CNT[%0d]", b)});
+    regs.push_back('{ctl_beam_reg(b, CTL_BEAM_TRAIN_OFFSET), CTL_RW, '0, '1, '1,
+                   $sformatf("TRAIN_OFFSET[%0d]", b)});
+    regs.push_back('{ctl_beam_reg(b, CTL_BEAM_TRAIN_CFG), CTL_RW, CTL_TRAIN_CFG_RESET, '1,
+                   CTL_TRAIN_CFG_FIELDS, $sformatf("TRAIN_CFG[%0d]", b)});
+    regs.push_back('{ctl_beam_reg(b, CTL_BEAM_DIR), CTL_RW, '0, '1, '1,
+                   $sformatf("DIR[%0d]", b)});
+    regs.push_back('{ctl_beam_reg(b, CTL_BEAM_CARRIER), CTL_RW, 32'h4000, '1, 32'hFFFF,
+                   $sformatf("CARRIER[%0d]", b)});
+    regs.push_back('{ctl_beam_reg(b, CTL_BEAM_TRAIN_CTRL), CTL_RWAC, '0, '1, 32'h1,
+                   $sformatf("TRAIN_CTRL[%0d]", b)});
+    regs.push_back('{ctl_beam_reg(b, CTL_BEAM_TRAIN_STAT), CTL_RO, '0, '1, 32'hFFFF_0FFF,
+                   $sformatf("TRAIN_STAT[%0d]", b)});
+    regs.push_back('{ctl_beam_reg(b, CTL_BEAM_RESID_FREQ), CTL_RO, '0, '1, '1,
+                   $sformatf("RESID_FREQ[%0d]", b)});
+    regs.push_back('{ctl_beam_reg(b, CTL_BEAM_PHI_MEAS), CTL_RO, '0, '1, '1,
+                   $sformatf("PHI_MEAS[%0d]", b)});
+    regs.push_back('{ctl_beam_reg(b, CTL_BEAM_THETA_REF), CTL_RO, '0, '1, '1,
+                   $sformatf("THETA_REF[%0d]", b)});
   end
 
   // Per-element registers of the built elements
@@ -835,6 +938,8 @@ task automatic ctl_reg_table(ref ctl_reg_t regs[$]);
                    $sformatf("TX_CAL_I[%0d]", e)});
     regs.push_back('{ctl_elem_reg(e, CTL_ELEM_TX_CAL_Q), CTL_RW, '0, '1, 32'h3_FFFF,
                    $sformatf("TX_CAL_Q[%0d]", e)});
+    regs.push_back('{ctl_elem_reg(e, CTL_ELEM_POS), CTL_RW, ctl_pos_reset(e), '1, '1,
+                   $sformatf("POS[%0d]", e)});
   end
 endtask
 
@@ -1196,13 +1301,13 @@ task automatic ctl_test_shadow();
   ctl_expect(ctl_coef_reg(shadow, 0, 0, 0, 1), 32'h0003_FFFF, '1, "reserved bits of a coefficient");
   ctl_coef[shadow][0][0][0][35:18] = 18'h3_FFFF;
   ctl_wr(ctl_beam_reg(0, shadow ? CTL_BEAM_SHIFT1 : CTL_BEAM_SHIFT0), 32'd11);
-  ctl_shift[shadow][0] = 5'd11;
+  ctl_shift[shadow][0] = 32'd11;
   ctl_wr(ctl_coef_reg(active, 0, 0, 0, 0), 32'h0000_0777, CTL_SLVERR);
   ctl_expect(ctl_coef_reg(active, 0, 0, 0, 0), {14'd0, ctl_coef[active][0][0][0][17:0]}, '1,
              "active bank after a refused write");
   ctl_wr(ctl_beam_reg(0, active ? CTL_BEAM_SHIFT1 : CTL_BEAM_SHIFT0), 32'd3, CTL_SLVERR);
-  ctl_expect(ctl_beam_reg(0, active ? CTL_BEAM_SHIFT1 : CTL_BEAM_SHIFT0), 32'(ctl_shift[active][0]),
-             '1, "active shift after a refused write");
+  ctl_expect(ctl_beam_reg(0, active ? CTL_BEAM_SHIFT1 : CTL_BEAM_SHIFT0), ctl_shift[active][0], '1,
+             "active shift after a refused write");
 
   // Ready: writes refused, READY again refused, DISCARD back to free
   ctl_wr(CTL_REG_SHADOW_CTRL, 32'd1);
@@ -1261,8 +1366,8 @@ task automatic ctl_test_shadow();
   for (int bank = 0; bank < 2; bank++) begin
     ctl_expect(ctl_coef_reg(bank, 0, 0, 0, 1), {14'd0, ctl_coef[bank][0][0][0][35:18]}, '1,
                "bank in guard after a refused write");
-    ctl_expect(ctl_beam_reg(0, bank ? CTL_BEAM_SHIFT1 : CTL_BEAM_SHIFT0), 32'(ctl_shift[bank][0]),
-               '1, "shift in guard after a refused write");
+    ctl_expect(ctl_beam_reg(0, bank ? CTL_BEAM_SHIFT1 : CTL_BEAM_SHIFT0), ctl_shift[bank][0], '1,
+               "shift in guard after a refused write");
   end
   ctl_expect_status(32'd1 << CTL_IRQ_SWAP_DONE, 32'd1 << CTL_IRQ_SWAP_DONE, "after the swap");
 
@@ -1546,7 +1651,13 @@ task automatic ctl_test_rst_n(input bit check_initial);
   elem_const({16'd300, 16'hFF00});
   drive_rst_n(7);
   high_cyc = cyc_now();
-  for (int b = 0; b < N_BEAM; b++) ctl_master[b] = 0;
+  ctl_nav_low = '{high_cyc, high_cyc};
+  ctl_nav_high = '{high_cyc + 1, high_cyc + 30};
+  for (int b = 0; b < N_BEAM; b++) begin
+    ctl_master[b] = 0;
+    ctl_shift[0][b] = CTL_SHIFT_RESET;
+    ctl_shift[1][b] = CTL_SHIFT_RESET;
+  end
   axil_write_read_same_cycle(CTL_REG_CMD_ARG0, 32'h5A5A_0001, 4'hF, wresp, CTL_REG_RESET, data,
                              rresp);
   $display("[%0d] ctl: rst_n high from cycle %0d, write and read done in %0d and %0d", cyc_now(),
@@ -1742,6 +1853,8 @@ task automatic ctl_test_rst_tx();
   ctl_command(CTL_KIND_MAP, 0, 0, t, ctl_map_other(), 32'd0, CTL_REASON_NONE, 1);
   ctl_command(CTL_KIND_NCO, 0, 0, t - 3, 32'h0280_0000, 32'd0, CTL_REASON_NONE, 2);
   ctl_command(CTL_KIND_SWAP, 0, 0, t + 4, 32'd1 << other, 32'd0, CTL_REASON_NONE, 3);
+  ctl_tx_low = '{start, start + CTL_RST_LEN - 1};
+  ctl_tx_high = '{start + CTL_RST_LEN, start + CTL_RST_LEN + 50};
   ctl_wr_at(CTL_REG_RESET, 32'd2, start, "transmit reset");
   ctl_expect_reset_bits(3'b010, start, "transmit reset");
   ctl_wr(CTL_REG_RESET, 32'd2);
@@ -1814,6 +1927,8 @@ task automatic ctl_test_rst_ctl();
 
   // Control-plane reset: queued and ready shadows free, the guard stays
   start = cyc_now() + 8;
+  ctl_nav_low = '{start, start + CTL_RST_LEN - 1};
+  ctl_nav_high = '{start + CTL_RST_LEN, start + CTL_RST_LEN + 50};
   ctl_wr_at(CTL_REG_RESET, 32'd4, start, "control-plane reset");
   for (int b = 0; b < 4; b++) state[b] = -1;
   state[0] = CTL_FREE;
@@ -1848,6 +1963,175 @@ task automatic ctl_test_rst_ctl();
   wait_cycles(100);
 endtask
 
+// Check CTRL, whose TX_EN takes transmit samples and flags an idle modem as underflow
+task automatic ctl_check_ctrl();
+  ctl_clear_status();
+  ctl_wr(CTL_REG_CTRL, 32'hFFFF_FFFF);
+  ctl_expect(CTL_REG_CTRL, 32'h6, '1, "CTRL ones");
+  if (s_tx_tready !== '1)
+    $error("[%0d] ctl: s_tx_tready %b with TX_EN set", cyc_now(), s_tx_tready);
+  ctl_expect_status(32'd1 << CTL_IRQ_TX_UNDERFLOW, 32'd1 << CTL_IRQ_TX_UNDERFLOW,
+                    "with TX_EN set and no transmit sample");
+  ctl_wr(CTL_REG_CTRL, 32'd0);
+  ctl_expect(CTL_REG_CTRL, 32'd0, '1, "CTRL zeros");
+  if (s_tx_tready !== '0)
+    $error("[%0d] ctl: s_tx_tready %b with TX_EN clear", cyc_now(), s_tx_tready);
+  ctl_clear_status();
+  ctl_expect_status(32'd0, '1, "with TX_EN clear");
+endtask
+
+// Check the refused TRAIN_CFG values and keep EN clear, because EN starts the manual window timer
+task automatic ctl_check_train_cfg(input logic [15:0] addr, input string name);
+  ctl_wr(addr, 32'hFFFF_FFFF, CTL_SLVERR);
+  ctl_wr(addr, 32'd0, CTL_SLVERR);
+  ctl_wr(addr, 32'h0004_0101, CTL_SLVERR);
+  ctl_wr(addr, 32'h0003_0100, CTL_SLVERR);
+  ctl_wr(addr, 32'd0, CTL_SLVERR, 4'b0100);
+  ctl_expect(addr, CTL_TRAIN_CFG_RESET, '1, {name, " after refused values"});
+
+  // Largest fields, reserved bits set
+  ctl_wr(addr, 32'hFEFF_FF00);
+  ctl_expect(addr, 32'h02FF_F100, '1, {name, " largest fields"});
+  ctl_wr(addr, 32'h0004_0001);
+  ctl_expect(addr, 32'h0004_0001, '1, {name, " smallest fields"});
+
+  // A write of byte 1 loads the tracked lag
+  ctl_wr(addr, 32'h0000_5000, CTL_OKAY, 4'b0010);
+  ctl_expect(addr, 32'h0004_5001, '1, {name, " strobe 0010"});
+  ctl_expect(addr + 16'h10, 32'd5, 32'hF, {name, " tracked lag"});
+  ctl_wr(addr, CTL_TRAIN_CFG_RESET);
+  ctl_expect(addr + 16'h10, 32'd0, 32'hF, {name, " tracked lag after the reset value"});
+endtask
+
+// Check the refusal of MAST_START beyond N_MAST and its copy to MAST_CUR by LOAD
+task automatic ctl_check_nav_ctrl();
+  if (N_MAST < 256) begin
+    ctl_wr(CTL_REG_NAV_CTRL, 32'hFFFF_FFFF, CTL_SLVERR);
+    ctl_wr(CTL_REG_NAV_CTRL, 32'(N_MAST), CTL_SLVERR);
+    ctl_expect(CTL_REG_NAV_CTRL, 32'd0, '1, "NAV_CTRL after refused values");
+  end
+  ctl_wr(CTL_REG_NAV_CTRL, 32'hFFFF_FF00 | 32'(N_MAST - 1));
+  ctl_expect(CTL_REG_NAV_CTRL, 32'(N_MAST - 1), '1, "NAV_CTRL with LOAD");
+  ctl_expect(CTL_REG_NAV_STATUS, 32'(N_MAST - 1), '1, "MAST_CUR after LOAD");
+
+  // Load MAST_START as it stands after WSTRB
+  ctl_wr(CTL_REG_NAV_CTRL, 32'd2, CTL_OKAY, 4'b0010);
+  ctl_wr(CTL_REG_NAV_CTRL, 32'd2, CTL_OKAY, 4'b0001);
+  ctl_expect(CTL_REG_NAV_CTRL, 32'd2, '1, "NAV_CTRL strobe 0001");
+  ctl_expect(CTL_REG_NAV_STATUS, 32'(N_MAST - 1), '1, "MAST_CUR without LOAD");
+  ctl_wr(CTL_REG_NAV_CTRL, 32'h0000_01FF, CTL_OKAY, 4'b0010);
+  ctl_expect(CTL_REG_NAV_STATUS, 32'd2, '1, "MAST_CUR after LOAD strobe 0010");
+  ctl_wr(CTL_REG_NAV_CTRL, 32'h0000_0100);
+  ctl_expect(CTL_REG_NAV_CTRL, 32'd0, '1, "NAV_CTRL zeros");
+  ctl_expect(CTL_REG_NAV_STATUS, 32'd0, '1, "MAST_CUR after LOAD of 0");
+endtask
+
+function automatic logic [15:0] ctl_mast_reg(int entry, int word);
+  return CTL_MAST_WINDOW + 16'(16 * entry + 4 * word);
+endfunction
+
+function automatic logic [15:0] ctl_hw_reg(logic [15:0] window, int beam, int elem, int part);
+  return window + 16'(256 * beam + 8 * elem + 4 * part);
+endfunction
+
+function automatic logic [15:0] ctl_snap_reg(int beam, int row, int elem);
+  return CTL_SNAP_WINDOW + 16'(8192 * beam + 128 * row + 4 * elem);
+endfunction
+
+// Training slots, mast table, channel vectors, weights and snapshots
+task automatic ctl_check_windows();
+  logic [31:0] mast_fields[4];
+  logic [15:0] addr;
+  int entries[2];
+
+  // Write training slots with and without WSTRB
+  addr = CTL_TRAIN_WINDOW + 16'(1024 * 3 + 4 * 255);
+  ctl_wr(addr, 32'h1234_5678);
+  ctl_wr(addr, 32'hAABB_CCDD, CTL_OKAY, 4'b0110);
+  ctl_expect(addr, 32'h12BB_CC78, '1, "training slot 3 strobe 0110");
+  ctl_wr(CTL_TRAIN_WINDOW, 32'h8000_7FFF);
+  ctl_expect(CTL_TRAIN_WINDOW, 32'h8000_7FFF, '1, "training slot 0");
+
+  // Check reserved bits and WSTRB of the mast table
+  mast_fields = '{32'hFFFF_FFFF, 32'h00FF_FFFF, 32'h00FF_FFFF, 32'h8FF3_FFFF};
+  entries = '{0, N_MAST - 1};
+  foreach (entries[n]) begin
+    for (int w = 0; w < 4; w++) begin
+      ctl_wr(ctl_mast_reg(entries[n], w), 32'hFFFF_FFFF);
+      ctl_expect(ctl_mast_reg(entries[n], w), mast_fields[w], '1,
+                 $sformatf("mast entry %0d word %0d", entries[n], w));
+    end
+  end
+  ctl_wr(ctl_mast_reg(N_MAST - 1, 3), 32'd0, CTL_OKAY, 4'b1001);
+  ctl_expect(ctl_mast_reg(N_MAST - 1, 3), 32'h00F3_FF00, '1, "mast word 3 strobe 1001");
+  for (int w = 0; w < 4; w++) ctl_wr(ctl_mast_reg(N_MAST - 1, w), 32'd0);
+
+  // Read zero channel vectors and weights after rst_n, refuse writes
+  addr = ctl_hw_reg(CTL_CHAN_WINDOW, N_BEAM - 1, N_ELEM - 1, 1);
+  ctl_expect(addr, 32'd0, '1, "last channel vector word");
+  ctl_wr(addr, 32'hFFFF_FFFF, CTL_SLVERR);
+  ctl_expect(addr, 32'd0, '1, "channel vector after a refused write");
+  addr = ctl_hw_reg(CTL_WEIGHT_WINDOW, 0, 0, 0);
+  ctl_expect(addr, 32'd0, '1, "first weight word");
+  ctl_wr(addr, 32'hFFFF_FFFF, CTL_SLVERR);
+  ctl_expect(addr, 32'd0, '1, "weight after a refused write");
+
+  // Refuse snapshot writes
+  ctl_wr(ctl_snap_reg(N_BEAM - 1, 63, N_ELEM - 1), 32'hFFFF_FFFF, CTL_SLVERR);
+  ctl_wr(ctl_snap_reg(0, 0, 0), 32'd0, CTL_SLVERR);
+endtask
+
+// Each soft reset alone, with a write and a read of the new windows in the first cycle after it
+task automatic ctl_check_reset_windows();
+  logic [15:0] waddr[3];
+  logic [31:0] wdata[3];
+  logic [15:0] raddr[3];
+  logic [31:0] rvalue[3];
+  logic [31:0] data;
+  logic [1:0] wresp;
+  logic [1:0] rresp;
+  longint unsigned start;
+
+  // Expect MAST_CUR loaded from MAST_START by the control-plane reset
+  waddr = '{CTL_REG_TRAIN_SPACING, ctl_beam_reg(N_BEAM - 1, CTL_BEAM_SHIFT1), CTL_REG_HO_MARGIN};
+  wdata = '{32'd9000, 32'h0040_0605, 32'h0000_0C00};
+  raddr = '{ctl_beam_reg(0, CTL_BEAM_SHIFT0), CTL_REG_TX_LEVEL, CTL_REG_NAV_STATUS};
+  rvalue = '{CTL_SHIFT_RESET, 32'h4000, 32'd3};
+  ctl_wr(CTL_REG_NAV_CTRL, 32'd3);
+  ctl_expect(CTL_REG_NAV_STATUS, 32'd0, '1, "MAST_CUR before the control-plane reset");
+  for (int r = 0; r < 3; r++) begin
+    start = cyc_now() + 30;
+    if (r == 1) ctl_tx_low = '{start, start + CTL_RST_LEN - 1};
+    if (r == 2) begin
+      ctl_nav_low  = '{start, start + CTL_RST_LEN - 1};
+      ctl_nav_high = '{start + CTL_RST_LEN, start + CTL_RST_LEN + 20};
+    end
+    ctl_wr_at(CTL_REG_RESET, 32'd1 << r, start, "soft reset");
+    ctl_wait_until(start + CTL_RST_LEN, "first cycle after the soft reset");
+    axil_write_read_same_cycle(waddr[r], wdata[r], 4'hF, wresp, raddr[r], data, rresp);
+    if (wresp !== CTL_OKAY || rresp !== CTL_OKAY || data !== rvalue[r])
+      $error(
+          "[%0d] ctl: after soft reset %0d: responses %0d %0d, read %04h = %08h, expected %08h",
+          cyc_now(),
+          r,
+          wresp,
+          rresp,
+          raddr[r],
+          data,
+          rvalue[r]
+      );
+    ctl_expect(waddr[r], wdata[r], '1, $sformatf("write in the first cycle after soft reset %0d", r));
+    ctl_expect(CTL_REG_RESET, 32'd0, '1, $sformatf("RESET after soft reset %0d", r));
+  end
+  $display("[%0d] ctl: new windows accessed in the first cycle after each soft reset", cyc_now());
+
+  // Restore the reset values
+  ctl_wr(CTL_REG_TRAIN_SPACING, 32'd8000);
+  ctl_wr(ctl_beam_reg(N_BEAM - 1, CTL_BEAM_SHIFT1), CTL_SHIFT_RESET);
+  ctl_wr(CTL_REG_HO_MARGIN, 32'h800);
+  ctl_wr(CTL_REG_NAV_CTRL, 32'h100);
+endtask
+
 // Access types, reset values, strobes and reserved bits
 
 task automatic ctl_test_regs();
@@ -1879,6 +2163,13 @@ task automatic ctl_test_regs();
           ctl_wr(regs[k].addr, 32'hFFFF_FFFF, CTL_SLVERR);
           ctl_expect(regs[k].addr, 32'd8, '1, {regs[k].name, " after a refused value"});
           ctl_wr(regs[k].addr, 32'd0);
+        end else if (regs[k].addr >= CTL_BEAM_WINDOW && regs[k].addr < CTL_ELEM_WINDOW &&
+                     (regs[k].addr & 16'h3F) == CTL_BEAM_TRAIN_CFG) begin
+          ctl_check_train_cfg(regs[k].addr, regs[k].name);
+        end else if (regs[k].addr == CTL_REG_NAV_CTRL) begin
+          ctl_check_nav_ctrl();
+        end else if (regs[k].addr == CTL_REG_CTRL) begin
+          ctl_check_ctrl();
         end else begin
           ctl_wr(regs[k].addr, 32'hFFFF_FFFF);
           ctl_expect(regs[k].addr, regs[k].field, '1, {regs[k].name, " ones"});
@@ -1894,9 +2185,6 @@ task automatic ctl_test_regs();
           ctl_rd(regs[k].addr, earlier);
           ctl_wr(regs[k].addr, ~earlier);
           ctl_expect(regs[k].addr, earlier, '1, {regs[k].name, " after a write"});
-        end else if (regs[k].addr == CTL_REG_CAP1) begin
-          ctl_wr(regs[k].addr, 32'd0);
-          ctl_expect(regs[k].addr, regs[k].reset, regs[k].fixed, {regs[k].name, " after a write"});
         end else begin
           now_before = ts_now_model();
           ctl_wr(regs[k].addr, 32'd0);
@@ -1915,13 +2203,13 @@ task automatic ctl_test_regs();
         // Bank 0 is active after reset, bank 1 is a free shadow
         if ((regs[k].addr & 16'h3F) == CTL_BEAM_SHIFT0) begin
           ctl_wr(regs[k].addr, 32'hFFFF_FFFF, CTL_SLVERR);
-          ctl_expect(regs[k].addr, 32'd0, '1, {regs[k].name, " of the active bank"});
+          ctl_expect(regs[k].addr, CTL_SHIFT_RESET, '1, {regs[k].name, " of the active bank"});
         end else begin
           ctl_wr(regs[k].addr, 32'hFFFF_FFFF);
-          ctl_expect(regs[k].addr, 32'h1F, '1, {regs[k].name, " of the shadow"});
+          ctl_expect(regs[k].addr, CTL_SHIFT_FIELDS, '1, {regs[k].name, " of the shadow"});
           ctl_wr(regs[k].addr, pattern);
-          ctl_expect(regs[k].addr, pattern & 32'h1F, '1, {regs[k].name, " of the shadow"});
-          ctl_wr(regs[k].addr, 32'd0);
+          ctl_expect(regs[k].addr, pattern & CTL_SHIFT_FIELDS, '1, {regs[k].name, " of the shadow"});
+          ctl_wr(regs[k].addr, CTL_SHIFT_RESET);
         end
       end
       default: ;
@@ -1941,6 +2229,15 @@ task automatic ctl_test_regs();
   ctl_expect(CTL_REG_INT_STAT, 32'd0, '1, "INT_STAT after a zero force");
   ctl_wr(CTL_REG_SHADOW_CTRL, 32'd0);
   ctl_expect(CTL_REG_SHADOW_STATE, 32'd0, '1, "SHADOW_STATE after a zero SHADOW_CTRL");
+  ctl_wr(CTL_REG_HO_CTRL, 32'd1, CTL_SLVERR);
+  ctl_expect(CTL_REG_HO_CTRL, 32'd0, '1, "HO_CTRL after INIT with AUTO clear");
+  ctl_expect(CTL_REG_HO_STATUS, 32'd0, '1, "HO_STATUS after a refused INIT");
+  ctl_wr(CTL_REG_HO_CTRL, 32'hFFFF_FFFE);
+  ctl_expect(CTL_REG_HO_CTRL, 32'd0, '1, "HO_CTRL after TRK_RESTART");
+  for (int b = 0; b < N_BEAM; b++) begin
+    ctl_wr(ctl_beam_reg(b, CTL_BEAM_TRAIN_CTRL), 32'hFFFF_FFFE);
+    ctl_expect(ctl_beam_reg(b, CTL_BEAM_TRAIN_CTRL), 32'd0, '1, "TRAIN_CTRL reserved bits");
+  end
 
   // Byte strobes
   ctl_wr(CTL_REG_CMD_ARG0, 32'h1122_3344);
@@ -1972,6 +2269,17 @@ task automatic ctl_test_regs();
   ctl_wr(ctl_coef_reg(1, 0, 0, 0, 0), 32'h0002_1234);
   ctl_wr(ctl_coef_reg(1, 0, 0, 0, 0), 32'hFFFF_FF56, CTL_OKAY, 4'b0001);
   ctl_expect(ctl_coef_reg(1, 0, 0, 0, 0), 32'h0002_1256, '1, "coefficient strobe 0001");
+  ctl_wr(ctl_beam_reg(0, CTL_BEAM_SHIFT1), 32'hFFAA_1B0C, CTL_OKAY, 4'b0100);
+  ctl_expect(ctl_beam_reg(0, CTL_BEAM_SHIFT1), 32'h00AA_0700, '1, "SHIFT1 TX_MANT alone");
+  ctl_wr(ctl_beam_reg(0, CTL_BEAM_SHIFT1), 32'hFFAA_1B0C, CTL_OKAY, 4'b0011);
+  ctl_expect(ctl_beam_reg(0, CTL_BEAM_SHIFT1), 32'h00AA_1B0C, '1, "SHIFT1 shifts alone");
+  ctl_wr(ctl_beam_reg(0, CTL_BEAM_SHIFT1), CTL_SHIFT_RESET);
+  ctl_wr(CTL_REG_HO_MARGIN, 32'hFFFF_FFFF, CTL_OKAY, 4'b0100);
+  ctl_expect(CTL_REG_HO_MARGIN, 32'h000F_0800, '1, "HO_MARGIN strobe 0100");
+  ctl_wr(CTL_REG_HO_MARGIN, 32'h800);
+  ctl_wr(CTL_REG_FS_REF, 32'hFFFF_FFFF, CTL_OKAY, 4'b1000);
+  ctl_expect(CTL_REG_FS_REF, 32'h03_A83B, '1, "FS_REF reserved byte alone");
+  ctl_check_windows();
 
   // TS_LOAD_ARM: a zero write leaves it, the load clears it
   ctl_wr(CTL_REG_TS_LOAD_LO, 32'h0000_8000);
@@ -1989,7 +2297,7 @@ task automatic ctl_test_regs();
   // Address bits 1:0 are ignored
   for (int low = 1; low < 4; low++) begin
     ctl_expect(CTL_REG_ID | 16'(low), CTL_ID_VALUE, '1, "ID at an unaligned address");
-    ctl_expect_refused(16'h0098 | 16'(low));
+    ctl_expect_refused(16'h00B0 | 16'(low));
   end
   ctl_wr(CTL_REG_CMD_ARG1 | 16'd3, 32'h0000_5A5B);
   ctl_expect(CTL_REG_CMD_ARG1 | 16'd2, 32'h0000_5A5B, '1,
@@ -2011,6 +2319,8 @@ task automatic ctl_test_regs();
     );
   ctl_expect(CTL_REG_CMD_ARG1, 32'h0202_0202, '1, "after a write that met a read");
   axil_order = 0;
+
+  ctl_check_reset_windows();
   wait_cycles(20);
 endtask
 
@@ -2039,13 +2349,11 @@ task automatic ctl_test_reg_errors();
     end
   end
 
-  // Beam windows: adaptive-loop offsets and beams beyond the build
-  for (int b = 0; b < 4; b++) begin
+  // Beams beyond the build
+  for (int b = N_BEAM; b < 4; b++) begin
     for (int o = 0; o < 64; o += 4) begin
-      if (b >= N_BEAM || o > CTL_BEAM_LAST) begin
-        ctl_expect_refused(CTL_BEAM_WINDOW + 16'(64 * b + o));
-        count++;
-      end
+      ctl_expect_refused(CTL_BEAM_WINDOW + 16'(64 * b + o));
+      count++;
     end
   end
 
@@ -2058,7 +2366,7 @@ task automatic ctl_test_reg_errors();
   // Element windows: spare offsets and elements beyond the build
   for (int e = 0; e < 32; e++) begin
     for (int o = 0; o < 64; o += 4) begin
-      if ((e < N_ELEM && o > CTL_ELEM_LAST && (e == 0 || e == N_ELEM - 1 || o == 16'h24)) ||
+      if ((e < N_ELEM && o > CTL_ELEM_LAST && (e == 0 || e == N_ELEM - 1 || o == 16'h28)) ||
           (e >= N_ELEM && (e == N_ELEM || o == 0 || o == CTL_ELEM_LAST))) begin
         ctl_expect_refused(ctl_elem_reg(e, 16'(o)));
         count++;
@@ -2066,25 +2374,42 @@ task automatic ctl_test_reg_errors();
     end
   end
 
-  // Mast table, not built yet, inside and beyond the build's entries
-  ctl_expect_refused(CTL_MAST_WINDOW);
-  ctl_expect_refused(CTL_MAST_WINDOW + 16'(16 * (N_MAST - 1) + 12));
-  ctl_expect_refused(CTL_MAST_WINDOW + 16'(16 * 255 + 4));
-  ctl_expect_refused(CTL_MAST_WINDOW + 16'(4 * $urandom_range(0, 4 * N_MAST - 1)));
-  count += 4;
-
-  // Windows of units not built, and the gap after the channel window
-  for (int n = 0; n < 8; n++) begin
-    ctl_expect_refused(CTL_TRAIN_WINDOW + 16'(4 * $urandom_range(0, 1023)));
-    ctl_expect_refused(CTL_CHAN_WINDOW + 16'(4 * $urandom_range(0, 511)));
-    ctl_expect_refused(16'h3800 + 16'(4 * $urandom_range(0, 511)));
-    ctl_expect_refused(CTL_SNAP_WINDOW + 16'(4 * $urandom_range(0, 8191)));
-    count += 4;
+  // Mast entries beyond the build
+  for (int m = N_MAST; m < 256; m += (m == N_MAST) ? 1 : 37) begin
+    ctl_expect_refused(ctl_mast_reg(m, $urandom_range(0, 3)));
+    count++;
   end
-  ctl_expect_refused(CTL_TRAIN_WINDOW);
-  ctl_expect_refused(CTL_CHAN_WINDOW);
-  ctl_expect_refused(CTL_SNAP_WINDOW);
-  ctl_expect_refused(16'hFFFC);
+
+  // Channel vectors and weights of beams and elements beyond the build, and the gap after them
+  for (int b = N_BEAM; b < 4; b++) begin
+    ctl_expect_refused(ctl_hw_reg(CTL_CHAN_WINDOW, b, 0, 0));
+    ctl_expect_refused(ctl_hw_reg(CTL_WEIGHT_WINDOW, b, N_ELEM - 1, 1));
+    count += 2;
+  end
+  for (int e = N_ELEM; e < 32; e += (e == N_ELEM) ? 1 : 5) begin
+    ctl_expect_refused(ctl_hw_reg(CTL_CHAN_WINDOW, 0, e, 1));
+    ctl_expect_refused(ctl_hw_reg(CTL_WEIGHT_WINDOW, N_BEAM - 1, e, 0));
+    count += 2;
+  end
+  for (int n = 0; n < 8; n++) begin
+    ctl_expect_refused(16'h3800 + 16'(4 * $urandom_range(0, 511)));
+    count++;
+  end
+
+  // Snapshots of beams and elements beyond the build
+  for (int b = N_BEAM; b < 4; b++) begin
+    ctl_expect_refused(ctl_snap_reg(b, 0, 0));
+    ctl_expect_refused(ctl_snap_reg(b, 63, N_ELEM - 1));
+    count += 2;
+  end
+  for (int e = N_ELEM; e < 32; e += (e == N_ELEM) ? 1 : 5) begin
+    ctl_expect_refused(ctl_snap_reg(N_BEAM - 1, $urandom_range(0, 63), e));
+    count++;
+  end
+  if (N_BEAM < 4 || N_ELEM < 32) begin
+    ctl_expect_refused(16'hFFFC);
+    count++;
+  end
 
   // Coefficients beyond the build, in both banks
   for (int bank = 0; bank < 2; bank++) begin
@@ -2104,14 +2429,26 @@ task automatic ctl_test_reg_errors();
   end
   $display("[%0d] ctl: %0d refused addresses read and written", cyc_now(), count);
 
-  // Reads of built coefficients in both banks always succeed
+  // Reads of built coefficients in both banks and of the last channel vector word succeed
   for (int bank = 0; bank < 2; bank++) begin
     logic [31:0] data;
     ctl_rd(ctl_coef_reg(bank, N_BEAM - 1, N_ELEM - 1, N_TAP - 1, 1), data);
   end
+  ctl_expect(ctl_hw_reg(CTL_CHAN_WINDOW, N_BEAM - 1, N_ELEM - 1, 1), 32'd0, '1,
+             "last channel vector word of the build");
 endtask
 
 // AXI orders and random ready delays
+
+// An address that every build refuses
+function automatic logic [15:0] ctl_spare_addr();
+  case ($urandom_range(0, 3))
+    0: return 16'h001C;
+    1: return 16'h00B0 + 16'(4 * $urandom_range(0, 3));
+    2: return 16'h0200 + 16'(4 * $urandom_range(0, 383));
+    default: return 16'h3800 + 16'(4 * $urandom_range(0, 511));
+  endcase
+endfunction
 
 task automatic ctl_test_axi_order();
   logic [31:0] value;
@@ -2145,7 +2482,7 @@ task automatic ctl_test_axi_order();
               data,
               value
           );
-        ctl_expect_refused(16'h0098 + 16'(4 * $urandom_range(0, 25)));
+        ctl_expect_refused(ctl_spare_addr());
         count++;
       end
 

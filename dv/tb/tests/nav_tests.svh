@@ -1,5 +1,755 @@
 // Landshut-BF nav tests
 
+localparam logic [15:0] NAV_CTRL = 16'h00C0;
+localparam logic [15:0] NAV_COAST_AGE = 16'h00C4;
+localparam logic [15:0] NAV_MAX_AGE = 16'h00C8;
+localparam logic [15:0] NAV_SAMPLE_RATE = 16'h00CC;
+localparam logic [15:0] NAV_STATUS = 16'h00D0;
+localparam logic [15:0] NAV_PRED_POS = 16'h00D4;
+localparam logic [15:0] NAV_PRED_VEL = 16'h00D8;
+localparam logic [15:0] NAV_PRED_TS = 16'h00DC;
+localparam logic [15:0] NAV_HO_CTRL = 16'h00E0;
+localparam logic [15:0] NAV_HO_CFG = 16'h00E4;
+localparam logic [15:0] NAV_HO_MARGIN = 16'h00E8;
+localparam logic [15:0] NAV_TRK_GAIN = 16'h00EC;
+localparam logic [15:0] NAV_TRK_CFG = 16'h00F0;
+localparam logic [15:0] NAV_TRK_ACQ = 16'h00F4;
+localparam logic [15:0] NAV_HO_STATUS = 16'h00F8;
+localparam logic [15:0] NAV_TRK_STATUS = 16'h00FC;
+localparam logic [15:0] NAV_TRAIN_SPACING = 16'h0098;
+localparam logic [15:0] NAV_MAST_BASE = 16'h1000;
+localparam int NAV_IRQ_STALE = 12;
+localparam int NAV_IRQ_ALARM = 13;
+localparam int NAV_IRQ_DEFER = 14;
+localparam int NAV_IRQ_REJECT = 15;
+localparam int NAV_IRQ_HO_DONE = 16;
+localparam int NAV_GEO_PERIOD = 400;
+localparam real NAV_FS = 400.0e6;
+
+// Navigation watch, sampled at each rising edge for the cycle that ended
+bit nav_watch_on = 0;
+logic nav_ready_seen[longint unsigned];
+logic nav_rstn_seen[longint unsigned];
+int nav_errors = 0;
+bit nav_stream_on = 0;
+logic [63:0] nav_frame_tag = '0;
+longint unsigned nav_frame_cyc = 0;
+longint unsigned nav_stream_taken = 0;
+
+// Receive sidebands per port: the tag where each port's tid last changed
+bit nav_tid_on = 0;
+logic [15:0] nav_tid_last[N_BEAM];
+logic [63:0] nav_tid_change_tag[N_BEAM];
+int nav_tid_changes[N_BEAM];
+
+// Every port, while every element is valid in every cycle: one sample a cycle, tags in steps
+// of one, each tag the now of L_RX cycles earlier
+logic [63:0] nav_now_seen[longint unsigned];
+logic [63:0] nav_tag_last[N_BEAM];
+bit nav_tag_known[N_BEAM];
+longint unsigned nav_flow_samples = 0;
+
+always @(posedge clk) begin
+  longint unsigned cycle;
+  if (nav_watch_on && u_log.cyc > 0) begin
+    cycle = u_log.cyc - 1;
+    nav_ready_seen[cycle] = s_nav_tready;
+    nav_rstn_seen[cycle] = rst_n;
+    nav_now_seen[cycle] = obs_now;
+  end
+  if (nav_tid_on && rst_n && u_log.cyc > L_RX) begin
+    cycle = u_log.cyc - 1;
+    for (int p = 0; p < N_BEAM; p++) begin
+      if (m_beam_tvalid[p] !== 1'b1) begin
+        nav_fail($sformatf("port %0d has no sample in cycle %0d", p, cycle));
+        nav_tag_known[p] = 0;
+        continue;
+      end
+      nav_flow_samples++;
+      if (nav_now_seen.exists(cycle - L_RX) && m_beam_tuser[64*p+:64] !== nav_now_seen[cycle-L_RX])
+        nav_fail(
+            $sformatf(
+            "port %0d tag %0d in cycle %0d, latency not %0d", p, m_beam_tuser[64*p+:64], cycle, L_RX
+            ));
+      if (nav_tag_known[p] && m_beam_tuser[64*p+:64] !== nav_tag_last[p] + 64'd1)
+        nav_fail($sformatf("port %0d tag %0d after %0d", p, m_beam_tuser[64*p+:64], nav_tag_last[p]
+                 ));
+      nav_tag_last[p]  = m_beam_tuser[64*p+:64];
+      nav_tag_known[p] = 1;
+      if (m_beam_tid[16*p+:16] !== nav_tid_last[p]) begin
+        nav_tid_last[p] = m_beam_tid[16*p+:16];
+        nav_tid_change_tag[p] = m_beam_tuser[64*p+:64];
+        nav_tid_changes[p]++;
+      end
+    end
+  end
+end
+
+function automatic void nav_fail(string msg);
+  nav_errors++;
+  if (nav_errors <= 20) $error("[%0d] nav: %s", cyc_now(), msg);
+endfunction
+
+task automatic nav_read(input logic [15:0] addr, output logic [31:0] data);
+  reg_read(addr, data);
+endtask
+
+function automatic logic [15:0] nav_mast_addr(int entry, int word);
+  return NAV_MAST_BASE + 16'(16 * entry + 4 * word);
+endfunction
+
+// Mast entry from metres: along-track, lateral, height, carrier ratio, slot, identifier
+task automatic nav_write_mast(input int entry, input real x_m, input real y_m, input real h_m,
+                              input real carrier_ratio, input int slot, input int id,
+                              input bit valid);
+  reg_write(nav_mast_addr(entry, 0), 32'($rtoi($floor(x_m * 1024.0 + 0.5))));
+  reg_write(nav_mast_addr(entry, 1), 32'(24'($rtoi($floor(y_m * 1024.0 + 0.5)))));
+  reg_write(nav_mast_addr(entry, 2), 32'(24'($rtoi($floor(h_m * 1024.0 + 0.5)))));
+  reg_write(nav_mast_addr(entry, 3), {
+            valid, 3'd0, 8'(id), 2'd0, 2'(slot), 16'($rtoi($floor(carrier_ratio * 16384.0 + 0.5)))
+            });
+endtask
+
+// Offer a record stamped delay samples before now with the driver's motion
+task automatic nav_send_motion(input int delay, output bit taken);
+  real pos;
+  real vel;
+  logic [63:0] t;
+  t = (ts_now_model() > 64'(delay)) ? ts_now_model() - 64'(delay) : '0;
+  u_nav.motion_at(cyc_now() - 64'(delay), pos, vel);
+  u_nav.send(u_nav.make_record(t, pos, vel, u_nav.stream_acc), 64, taken);
+endtask
+
+// Stream records while nav_stream_on is set
+task automatic nav_stream_loop();
+  bit taken;
+  forever begin
+    if (!nav_stream_on || !rst_n) begin
+      @(posedge clk);
+      continue;
+    end
+    nav_send_motion(u_nav.stream_delay, taken);
+    if (taken) nav_stream_taken++;
+    repeat (u_nav.stream_period) @(posedge clk);
+  end
+endtask
+
+task automatic nav_start();
+  nav_watch_on = 1;
+  fork
+    nav_stream_loop();
+  join_none
+endtask
+
+function automatic int nav_reject_count(logic [31:0] status);
+  return int'(status[31:16]);
+endfunction
+
+// Read back prediction registers, the position read latching the others
+task automatic nav_read_pred(output logic [31:0] pos, output logic [31:0] vel,
+                             output logic [31:0] ts);
+  nav_read(NAV_PRED_POS, pos);
+  nav_read(NAV_PRED_VEL, vel);
+  nav_read(NAV_PRED_TS, ts);
+endtask
+
+// Tests
+
+// Records accepted, rejected as later than now or older than the held one, and counted
+task automatic nav_test_records();
+  logic [31:0] status;
+  logic [31:0] pos;
+  logic [31:0] vel;
+  logic [31:0] ts;
+  logic [63:0] t_held;
+  bit taken;
+  int rejects;
+
+  nav_start();
+  rejects = 0;
+  wait_cycles(50);
+  nav_read(NAV_STATUS, status);
+  if (status[10] !== 1'b0) nav_fail($sformatf("HELD set before any record, %08h", status));
+
+  // Later than now with no record held, also with the top bit set
+  u_nav.send(u_nav.make_record(ts_now_model() + 10, 1200.0, 80.0, 0.0), 64, taken);
+  rejects++;
+  u_nav.send(u_nav.make_record(64'hFFFF_FFFF_FFFF_FF00, 1200.0, 80.0, 0.0), 64, taken);
+  rejects++;
+
+  // Accepted, then later than now, older, equal
+  t_held = ts_now_model() - 50;
+  u_nav.send(u_nav.make_record(t_held, 1200.0, 80.0, 0.5), 64, taken);
+  u_nav.send(u_nav.make_record(ts_now_model() + 10, 1200.0, 80.0, 0.0), 64, taken);
+  rejects++;
+  u_nav.send(u_nav.make_record(t_held - 1, 1200.0, 80.0, 0.0), 64, taken);
+  rejects++;
+  u_nav.send(u_nav.make_record(t_held, 1200.5, 80.0, 0.5), 64, taken);
+
+  // Back to back: the second is judged against the first
+  u_nav.send(u_nav.make_record(ts_now_model() - 5, 1201.0, 81.0, 0.0), 64, taken);
+  u_nav.send(u_nav.make_record(ts_now_model() - 40, 1201.0, 81.0, 0.0), 64, taken);
+  rejects++;
+  u_nav.send(u_nav.make_record(ts_now_model(), 1201.0, 81.0, -0.25), 64, taken);
+
+  // Later than now as an unsigned number, whatever its top bit
+  u_nav.send(u_nav.make_record(64'hFFFF_FFFF_FFFF_FF00, 1201.0, 81.0, 0.0), 64, taken);
+  rejects++;
+  wait_cycles(10);
+  nav_read(NAV_STATUS, status);
+  $display("[%0d] nav: NAV_STATUS %08h after %0d rejects", cyc_now(), status, rejects);
+  if (nav_reject_count(status) != rejects || status[10] !== 1'b1)
+    nav_fail($sformatf("NAV_STATUS %08h, expected %0d rejects and a held record", status, rejects));
+  reg_expect(ADDR_INT_STAT, 32'd1 << NAV_IRQ_REJECT, 32'd1 << NAV_IRQ_REJECT);
+
+  // Predictions of later ticks
+  for (int k = 0; k < 6; k++) begin
+    wait_cycles($urandom_range(150, 700));
+    nav_read_pred(pos, vel, ts);
+    $display("[%0d] nav: PRED_POS %0d PRED_VEL %0d PRED_TS %0d", cyc_now(), $signed(pos),
+             $signed(vel), ts);
+  end
+
+  // A counter clear
+  reg_write(ADDR_CMD, 32'h2);
+  wait_cycles(5);
+  nav_read(NAV_STATUS, status);
+  if (nav_reject_count(status) != 0)
+    nav_fail($sformatf("REJECT_CNT %0d after a clear", status[31:16]));
+  reg_write(ADDR_INT_STAT, 32'd1 << NAV_IRQ_REJECT);
+  wait_cycles(200);
+endtask
+
+// tready low in rst_n, the first cycle after it and the control-plane reset
+task automatic nav_test_ready();
+  longint unsigned low_first;
+  longint unsigned high_first;
+  longint unsigned start;
+  logic [31:0] status;
+  bit taken;
+
+  nav_start();
+  u_nav.stream(cyc_now(), 500.0, 60.0, 0.0, 300, 20);
+  nav_stream_on = 1;
+  wait_cycles(1500);
+
+  // rst_n in mid-stream
+  low_first = cyc_now();
+  drive_rst_n(6);
+  high_first = cyc_now();
+  wait_cycles(4);
+  for (longint unsigned c = low_first; c < high_first; c++)
+    if (nav_ready_seen.exists(c) && nav_ready_seen[c] !== 1'b0)
+      nav_fail($sformatf("s_nav_tready %b while rst_n is low in cycle %0d", nav_ready_seen[c], c));
+  for (longint unsigned c = high_first - 1; c <= high_first + 1; c++)
+    $display(
+        "[%0d] nav: cycle %0d rst_n %b tready %b", cyc_now(), c, nav_rstn_seen[c], nav_ready_seen[c]
+    );
+  if (nav_ready_seen[high_first] !== 1'b0)
+    nav_fail($sformatf("s_nav_tready %b in the first cycle after rst_n", nav_ready_seen[high_first]
+             ));
+  if (nav_ready_seen[high_first+1] !== 1'b1)
+    nav_fail($sformatf(
+             "s_nav_tready %b in the second cycle after rst_n", nav_ready_seen[high_first+1]));
+  wait_cycles(1000);
+
+  // Control-plane reset with records offered every cycle across it
+  nav_stream_on = 0;
+  wait_cycles(400);
+  start = cyc_now() + 100;
+  fork
+    begin
+      while (cyc_now() < start + 40) begin
+        nav_send_motion(10, taken);
+      end
+    end
+    begin
+      tx_wr_at(ADDR_RESET, 32'd4, start);
+    end
+  join
+  for (longint unsigned c = start; c < start + RST_LEN; c++)
+    if (nav_ready_seen[c] !== 1'b0)
+      nav_fail($sformatf("s_nav_tready %b in control reset cycle %0d", nav_ready_seen[c], c));
+  if (nav_ready_seen[start+RST_LEN] !== 1'b1)
+    nav_fail("s_nav_tready not high in the first cycle after the control-plane reset");
+  nav_read(NAV_STATUS, status);
+  $display("[%0d] nav: NAV_STATUS %08h after the control-plane reset", cyc_now(), status);
+  nav_stream_on = 1;
+  wait_cycles(1500);
+endtask
+
+// Timestamp loads forward and backward with navigation running
+task automatic nav_test_tsload();
+  logic [31:0] status;
+  logic [31:0] pos;
+  logic [31:0] vel;
+  logic [31:0] ts;
+  logic [63:0] target;
+  logic [1:0] resp;
+  bit taken;
+
+  nav_start();
+  u_nav.stream(cyc_now(), 2000.0, 90.0, 0.2, 700, 150);
+  nav_stream_on = 1;
+  wait_cycles(2500);
+  for (int step = 0; step < 2; step++) begin
+    target = (step == 0) ? 64'd5_000_000_000 : 64'd1000;
+
+    // A command queued beyond the load is cancelled
+    push_command(KIND_NCO, 0, 0, ts_now_model() + 5000, 32'h0010_0000, 32'd0, resp);
+    reg_write(ADDR_TS_LOAD_LO, target[31:0]);
+    reg_write(ADDR_TS_LOAD_HI, target[63:32]);
+    reg_write(ADDR_CMD, 32'h1);
+    wait_cycles(3);
+    pulse_frame_sync();
+    $display("[%0d] nav: timestamp load to %0d", cyc_now(), target);
+    wait_cycles(D_LOAD + 5);
+    if (ts_now_model() < target || ts_now_model() > target + 64'd100)
+      nav_fail($sformatf("now %0d after the load to %0d", ts_now_model(), target));
+    wait_cycles(2000);
+    nav_read(NAV_STATUS, status);
+    nav_read_pred(pos, vel, ts);
+    $display("[%0d] nav: after the load NAV_STATUS %08h PRED_TS %0d", cyc_now(), status, ts);
+    if (nav_reject_count(status) != 0)
+      nav_fail($sformatf("%0d records rejected after the load", nav_reject_count(status)));
+  end
+
+  // A record stamped in the old time base is now later than now
+  nav_stream_on = 0;
+  wait_cycles(800);
+  u_nav.send(u_nav.make_record(64'd5_000_100_000, 2000.0, 90.0, 0.0), 64, taken);
+  wait_cycles(10);
+  nav_read(NAV_STATUS, status);
+  if (nav_reject_count(status) != 1)
+    nav_fail($sformatf("old-base record: REJECT_CNT %0d, expected 1", nav_reject_count(status)));
+  nav_stream_on = 1;
+  wait_cycles(1500);
+endtask
+
+// Mast table through AXI, and the predictor stepping through it
+task automatic nav_test_mast_table();
+  logic [31:0] data;
+  logic [31:0] word[4];
+  int entry;
+  logic [31:0] status;
+  logic [31:0] pos;
+  logic [31:0] vel;
+  logic [31:0] ts;
+  logic [1:0] resp;
+
+  nav_start();
+
+  // Random contents, some words by single bytes, read back
+  for (int m = 0; m < N_MAST; m++)
+    for (int w = 0; w < 4; w++) reg_write(nav_mast_addr(m, w), $urandom);
+  for (int k = 0; k < 24; k++) begin
+    entry = $urandom_range(0, N_MAST - 1);
+    axil_write(nav_mast_addr(entry, $urandom_range(0, 3)), $urandom, 4'(1 << $urandom_range(0, 3)),
+               resp);
+  end
+  for (int k = 0; k < 48; k++) begin
+    entry = $urandom_range(0, N_MAST - 1);
+    nav_read(nav_mast_addr(entry, k % 4), data);
+  end
+  // Accesses that start around the predictor's table reads at each tick (every 400 cycles
+  // from cycle 0), one offset per tick
+  for (int offset = -6; offset <= 6; offset++) begin
+    while (cyc_now() % 400 != 64'((offset + 400) % 400)) @(posedge clk);
+    entry = $urandom_range(0, N_MAST - 1);
+    if (offset % 2 == 0) reg_write(nav_mast_addr(entry, 2), $urandom);
+    else nav_read(nav_mast_addr(entry, 2), data);
+  end
+  if (N_MAST < 256) begin
+    reg_read(nav_mast_addr(N_MAST, 0), data, RESP_SLVERR);
+    reg_write(nav_mast_addr(N_MAST, 3), 32'hFFFF_FFFF, RESP_SLVERR);
+  end
+
+  // Sorted masts 100 m apart, 5 m off the track, and a train that has run past three of them
+  for (int m = 0; m < N_MAST; m++)
+    nav_write_mast(m, 100.0 * real'(m + 1), 5.0, 6.0, 1.0, m % 4, m, m < N_MAST - 2);
+  reg_write(NAV_CTRL, 32'h100 | 32'd1);
+  u_nav.stream(cyc_now(), 100.0 * 4.0 + 20.0, 97.0, 0.0, 1500, 100);
+  nav_stream_on = 1;
+  for (int k = 0; k < 16; k++) begin
+    wait_cycles($urandom_range(150, 450));
+    nav_read(NAV_STATUS, status);
+    $display("[%0d] nav: MAST_CUR %0d", cyc_now(), status[7:0]);
+  end
+  if (status[7:0] != 8'd4) nav_fail($sformatf("MAST_CUR %0d, expected 4", status[7:0]));
+  nav_read_pred(pos, vel, ts);
+  if (N_MAST < 256) reg_write(NAV_CTRL, 32'h100 | 32'(N_MAST), RESP_SLVERR);
+  wait_cycles(500);
+endtask
+
+// Staleness, the alarm and their end with a new record
+task automatic nav_test_stale();
+  logic [31:0] status;
+  logic [31:0] ts_before;
+  logic [31:0] pos;
+  logic [31:0] vel;
+  logic [31:0] ts;
+  bit taken;
+
+  nav_start();
+  reg_write(NAV_COAST_AGE, 32'd3000);
+  reg_write(NAV_MAX_AGE, 32'd9000);
+  reg_write(ADDR_INT_SIG_EN, (32'd1 << NAV_IRQ_STALE) | (32'd1 << NAV_IRQ_ALARM));
+  u_nav.stream(cyc_now(), 800.0, 40.0, 0.0, 1000, 100);
+  nav_send_motion(100, taken);
+  for (int k = 0; k < 30; k++) begin
+    wait_cycles(400);
+    nav_read(NAV_STATUS, status);
+    if (k == 5) nav_read(NAV_HO_STATUS, ts);
+  end
+  nav_read(NAV_STATUS, status);
+  if (status[9:8] != 2'b11)
+    nav_fail($sformatf("NAV_STATUS %08h, expected stale and alarm", status));
+  nav_read_pred(pos, vel, ts_before);
+  wait_cycles(1200);
+  nav_read_pred(pos, vel, ts);
+  if (ts != ts_before) nav_fail("a prediction was made while the alarm held");
+  nav_read(NAV_HO_STATUS, ts);
+  reg_write(ADDR_INT_STAT, (32'd1 << NAV_IRQ_STALE) | (32'd1 << NAV_IRQ_ALARM));
+  nav_send_motion(100, taken);
+  wait_cycles(20);
+  nav_read(NAV_STATUS, status);
+  if (status[9:8] != 2'b00) nav_fail($sformatf("NAV_STATUS %08h after a new record", status));
+  wait_cycles(1000);
+endtask
+
+// Automatic mode
+
+// Clear the training slots in the mask, so every slot a mast names holds known samples
+task automatic nav_clear_slots(input logic [3:0] mask);
+  for (int slot = 0; slot < 4; slot++)
+    if (mask[slot]) for (int k = 0; k < 256; k++) reg_write(16'h2000 + 16'(1024 * slot + 4 * k), 32'd0);
+endtask
+
+// Bring up automatic mode: training slots, mast table, frames, stream, INIT
+task automatic nav_auto_bringup(input int m0, input real speed, input real start_m,
+                                input int frame_len, input logic [31:0] ho_cfg,
+                                input logic [3:0] clear_slots = 4'hF);
+  logic [31:0] data;
+  nav_clear_slots(clear_slots);
+  for (int m = 0; m < N_MAST; m++) nav_write_mast(m, 100.0 * real'(m), 5.0, 0.0, 1.0, m % 4, m, 1);
+  reg_write(NAV_CTRL, 32'h100 | 32'(m0));
+  reg_write(NAV_HO_CFG, ho_cfg);
+  reg_write(NAV_HO_MARGIN, 32'h10);
+  reg_write(ADDR_FRAME_LEN, 32'(frame_len));
+
+  // Training windows 1000 samples into frames long enough for both sequences
+  if (frame_len >= 16384)
+    for (int b = 0; b < N_BEAM; b++) reg_write(beam_addr(b, 16'h1C), 32'd1000);
+  nav_frame_tag = ts_now_model();
+  nav_frame_cyc = cyc_now();
+  pulse_frame_sync();
+  u_nav.stream(cyc_now(), start_m, speed, 0.0, 800, 100);
+  nav_stream_on = 1;
+  wait_cycles(1200);
+  reg_write(ADDR_CTRL, 32'h4);
+  reg_write(NAV_HO_CTRL, 32'h1);
+  for (int k = 0; k < 20; k++) begin
+    nav_read(NAV_HO_CTRL, data);
+    if (data[0] == 1'b0) break;
+    wait_cycles(100);
+  end
+  nav_read(NAV_HO_STATUS, data);
+  $display("[%0d] nav: HO_STATUS %08h after INIT", cyc_now(), data);
+  if (data[4] !== 1'b1)
+    nav_fail($sformatf("scheduler not active after INIT, HO_STATUS %08h", data));
+endtask
+
+// Make a beam's shadow ready by software, so that the scheduler swaps it
+task automatic nav_software_ready(input int beam);
+  int bank;
+  logic [1:0] resp;
+  tx_wait_free(beam, bank);
+  for (int e = 0; e < N_ELEM; e++)
+    axil_write(coef_addr(bank, beam, e, 0), 32'h0_4000 + 32'(e), 4'hF, resp);
+  axil_write(ADDR_SHADOW_CTRL, 32'd1 << beam, 4'hF, resp);
+  $display("[%0d] nav: beam %0d shadow marked ready by software, response %0d", cyc_now(), beam,
+           resp);
+endtask
+
+// Handover end to end: ports 0 and 1 change roles on one frame boundary
+task automatic nav_test_handover();
+  logic [31:0] status;
+  logic [31:0] map_before;
+  logic [31:0] map_after;
+  logic [31:0] frame_next;
+  int m0;
+  int spare;
+
+  if (N_BEAM < 3) begin
+    nav_fail("automatic mode needs three beams");
+    return;
+  end
+  nav_start();
+  m0 = 3;
+  elem_random(100);
+
+  // The sink follows software map commands only, the flow check above follows the ports
+  expect_outputs_per_valid(0);
+  nav_auto_bringup(m0, 480.0, 100.0 * real'(m0) - 0.004, 4096, 32'h0020_0801);
+  nav_read(ADDR_BEAM_MAP, map_before);
+  spare = int'(map_before[5:4]);
+  nav_software_ready(spare);
+  for (int p = 0; p < N_BEAM; p++) begin
+    nav_tid_last[p] = '0;
+    nav_tid_changes[p] = 0;
+  end
+  nav_tid_on = 1;
+
+  // Wait for the commit and the roles to change
+  for (int k = 0; k < 120; k++) begin
+    wait_cycles(500);
+    nav_read(NAV_HO_STATUS, status);
+    if (status[1:0] == 2'(spare)) break;
+  end
+  nav_read(ADDR_FRAME_NEXT_LO, frame_next);
+  wait_cycles(L_RX + 10);
+  nav_read(ADDR_BEAM_MAP, map_after);
+  $display(
+      "[%0d] nav: HO_STATUS %08h, map %08h to %08h, port 0 tid %04h from tag %0d, port 1 %04h from %0d",
+      cyc_now(), status, map_before, map_after, nav_tid_last[0], nav_tid_change_tag[0],
+      nav_tid_last[1], nav_tid_change_tag[1]);
+  if (status[1:0] != 2'(spare) || status[3:2] != map_before[1:0])
+    nav_fail($sformatf("roles after the handover: HO_STATUS %08h", status));
+  if (nav_tid_last[0][7:0] != 8'(spare) || nav_tid_last[0][15:8] != 8'(m0 + 1))
+    nav_fail($sformatf("port 0 tid %04h after the handover", nav_tid_last[0]));
+  if (nav_tid_change_tag[0] != nav_tid_change_tag[1])
+    nav_fail("ports 0 and 1 changed on different samples");
+  if ((nav_tid_change_tag[0] - nav_frame_tag) % 4096 != 0)
+    nav_fail($sformatf("handover on tag %0d, not a frame boundary", nav_tid_change_tag[0]));
+  reg_expect(ADDR_INT_STAT, 32'd1 << NAV_IRQ_HO_DONE, 32'd1 << NAV_IRQ_HO_DONE);
+  wait_cycles(500);
+endtask
+
+// A handover switch and a bank swap of the new AHEAD beam on one frame boundary. The spare
+// trains every frame, and its shadow becomes ready while a window is in flight (by the
+// generator, or by software when it is free), so the scheduler queues its swap for the next
+// boundary, which is the handover's
+task automatic nav_test_handover_swap();
+  logic [31:0] status;
+  logic [31:0] state;
+  logic [31:0] map_before;
+  logic [31:0] frame_next;
+  logic [31:0] train_stat;
+  logic [63:0] boundary;
+  logic [1:0] resp;
+  int m0;
+  int spare;
+  int bank;
+  bit queued;
+
+  if (N_BEAM < 3) begin
+    nav_fail("automatic mode needs three beams");
+    return;
+  end
+  nav_start();
+  m0 = 3;
+  elem_random(100);
+  expect_outputs_per_valid(0);
+  nav_auto_bringup(m0, 480.0, 100.0 * real'(m0) - 0.040, 16384, 32'h0020_0801);
+  nav_read(ADDR_BEAM_MAP, map_before);
+  spare = int'(map_before[5:4]);
+  nav_software_ready(spare);
+  for (int p = 0; p < N_BEAM; p++) begin
+    nav_tid_last[p] = '0;
+    nav_tid_changes[p] = 0;
+  end
+  nav_tid_on = 1;
+
+  // Wait for the handover to be queued, then for the spare's window to be in flight
+  for (int k = 0; k < 1500; k++) begin
+    nav_read(NAV_HO_STATUS, status);
+    if (status[28]) break;
+    wait_cycles(100);
+  end
+  nav_read(ADDR_FRAME_NEXT_LO, frame_next);
+  boundary = ts_now_model();
+  boundary[31:0] = frame_next;
+  $display("[%0d] nav: handover queued for boundary %0d, HO_STATUS %08h", cyc_now(), boundary,
+           status);
+  if (!status[28]) nav_fail("no handover queued");
+  queued = 0;
+  while (ts_now_model() + 64'd400 < boundary) begin
+    reg_read(beam_addr(spare, 16'h30), train_stat);
+    nav_read(ADDR_SHADOW_STATE, state);
+    if (state[2*spare+:2] == 2'd2) begin
+      queued = 1;
+      break;
+    end
+    if (train_stat[11] && state[2*spare+:2] == 2'd0) begin
+      bank = 1 - int'(state[16+spare]);
+      for (int e = 0; e < N_ELEM; e++)
+      axil_write(coef_addr(bank, spare, e, 0), 32'h0_2000 + 32'(64 * e), 4'hF, resp);
+      axil_write(ADDR_SHADOW_CTRL, 32'd1 << spare, 4'hF, resp);
+      $display("[%0d] nav: spare beam %0d marked ready in its window, response %0d", cyc_now(),
+               spare, resp);
+    end
+    wait_cycles(20);
+  end
+  if (!queued)
+    nav_fail($sformatf("no swap of beam %0d queued before boundary %0d", spare, boundary));
+
+  // The swap applies A cycles ahead of the boundary, so the shadow is queued 60 before and in
+  // guard with the other bank 10 after it
+  while (ts_now_model() + 64'd60 < boundary) @(posedge clk);
+  nav_read(ADDR_SHADOW_STATE, state);
+  if (state[2*spare+:2] != 2'd2)
+    nav_fail($sformatf("SHADOW_STATE %08h before the boundary, beam %0d not queued", state, spare));
+  while (ts_now_model() < boundary + 64'd10) @(posedge clk);
+  nav_read(ADDR_SHADOW_STATE, status);
+  if (status[2*spare+:2] != 2'd3 || status[16+spare] == state[16+spare])
+    nav_fail($sformatf("SHADOW_STATE %08h after the boundary, beam %0d not swapped", status, spare
+             ));
+  wait_cycles(L_RX + 10);
+  $display("[%0d] nav: port 0 tid %04h from tag %0d, port 1 %04h from %0d, boundary %0d",
+           cyc_now(), nav_tid_last[0], nav_tid_change_tag[0], nav_tid_last[1],
+           nav_tid_change_tag[1], boundary);
+  if (nav_tid_change_tag[0] != boundary || nav_tid_change_tag[1] != boundary)
+    nav_fail("the map did not switch on the boundary sample");
+  if (nav_tid_last[0][7:0] != 8'(spare)) nav_fail($sformatf("port 0 tid %04h", nav_tid_last[0]));
+  wait_cycles(300);
+endtask
+
+// The three command sources contending: software pushes while the scheduler and tracker post
+task automatic nav_test_contention();
+  logic [31:0] status;
+  logic [31:0] judged;
+  logic [63:0] at_b;
+  logic [1:0] resp;
+  int accepted;
+  int waited;
+
+  if (N_BEAM < 3) begin
+    nav_fail("automatic mode needs three beams");
+    return;
+  end
+  nav_start();
+  elem_random(100);
+  nav_auto_bringup(3, 300.0, 295.0, 4096, 32'h0F20_0801);
+  accepted = 0;
+  waited   = 0;
+
+  // Software pushes back to back, some around frame boundaries where the scheduler posts
+  for (int k = 0; k < 40; k++) begin
+    push_command(KIND_NCO, k % N_BEAM, 0, ts_now_model() + 400 + 64'(k), 32'(k * 1000), 32'd0,
+                 resp);
+    at_b = ts_now_model() - 64'(cyc_now() - longint'(b_last_cyc));
+    if (resp == RESP_OKAY) accepted++;
+    reg_read(ADDR_LAST_INS_NOW_LO, judged);
+    if (32'(at_b) - judged > 32'd2) waited++;
+    if (k % 10 == 0) nav_software_ready((k / 10) % N_BEAM);
+  end
+  nav_read(ADDR_SEQ_STATUS, status);
+  $display(
+      "[%0d] nav: %0d of 40 software pushes accepted, %0d waited for another source, SEQ_STATUS %08h",
+      cyc_now(), accepted, waited, status);
+  if (accepted == 0) nav_fail("no software push was accepted");
+  wait_cycles(2000);
+endtask
+
+// Residual frequency through zero Doppler: 350 km/h, mast 5 m off the track, 28 GHz, 0 dB
+task automatic nav_test_mast_pass(input int window_cycles, input int frame_len);
+  real speed;
+  real u;
+  real v;
+  real delay_s;
+  real doppler_hz;
+  real range_m;
+  real nco_hz;
+  real err_sum;
+  real err;
+  logic [31:0] phase_a;
+  logic [31:0] phase_b;
+  int reads_a;
+  int reads_b;
+  int points;
+  longint unsigned cycle0;
+  longint unsigned start;
+  real kp;
+  real ki;
+
+  if (N_BEAM < 3) begin
+    nav_fail("automatic mode needs three beams");
+    return;
+  end
+  nav_start();
+  speed  = 350.0 / 3.6;
+  cycle0 = cyc_now() + 64'(window_cycles / 2) + 64'(6 * frame_len);
+
+  // Mast 3 at 300 m, the train reaching its closest approach at cycle0
+  elem_plane_clear();
+  mast_sequence(0, 256, 0.5);
+  mast_pass(0, longint'(cycle0), 300.0, speed, 0.0, 300.0, 5.0, 0.0, 28.0e9, 0.0, 1000);
+  elem_plane_waves(-12.0, 0.0, 16);
+
+  // Mast 3 uses training slot 3, its sequences 1000 samples into the frame
+  for (int k = 0; k < 256; k++) reg_write(16'h2C00 + 16'(4 * k), mast_train_word(0, k));
+  reg_write(NAV_TRAIN_SPACING, 32'd8000);
+
+  // Loop gains for alpha 0.5 and beta 0.125 per frame where the fields allow
+  kp = 0.5 / (real'(frame_len) / 4294967296.0);
+  ki = 0.125 / (real'(frame_len) / 4294967296.0);
+  if (kp > 65535.0) kp = 65535.0;
+  if (ki > 65535.0) ki = 65535.0;
+  reg_write(NAV_TRK_GAIN, {16'($rtoi(ki)), 16'($rtoi(kp))});
+  reg_write(NAV_TRK_ACQ, {16'hFFFF, 16'($rtoi(4294967296.0 / real'(frame_len) / 5.0))});
+  nav_auto_bringup(3, speed, 300.0 - speed * real'(cycle0 - cyc_now()) / NAV_FS, frame_len,
+                   32'h0F20_0801, 4'h7);
+  mast_frames(longint'(nav_frame_cyc), longint'(frame_len), 8000);
+
+  // Sample the NCO frequency of the AHEAD beam by two phase reads
+  start = cycle0 - 64'(window_cycles / 2);
+  while (cyc_now() < start) @(posedge clk);
+  err_sum = 0.0;
+  points  = 0;
+  while (cyc_now() < start + 64'(window_cycles)) begin
+    nav_read(beam_addr(0, OFS_NCO_PHASE), phase_a);
+    reads_a = r_last_cyc;
+    wait_cycles(200);
+    nav_read(beam_addr(0, OFS_NCO_PHASE), phase_b);
+    reads_b = r_last_cyc;
+    mast_truth(0, u, v, delay_s, doppler_hz, range_m);
+    nco_hz = real'($signed(phase_b - phase_a)) / 4294967296.0 * NAV_FS / real'(reads_b - reads_a);
+    err = doppler_hz - nco_hz;
+    err_sum += err * err;
+    points++;
+    wait_cycles(2000);
+  end
+  if (points > 0) begin
+    measure($sformatf(
+            "RESID_FREQ %0.3f 50.0 %0d %0d %0.6f 5.0 28.0e9 %0d %0d 0",
+            $sqrt(
+                err_sum / real'(points)
+            ),
+            points,
+            cycle0,
+            speed,
+            start,
+            cyc_now()
+            ));
+  end else measure("RESID_FREQ none 50.0 0");
+endtask
+
 task automatic run_nav_test(input string name, output bit found);
-  found = 0;
+  found = 1;
+  case (name)
+    "nav_records": nav_test_records();
+    "nav_ready": nav_test_ready();
+    "nav_tsload": nav_test_tsload();
+    "nav_mast_table": nav_test_mast_table();
+    "nav_stale": nav_test_stale();
+    "nav_handover": nav_test_handover();
+    "nav_handover_swap": nav_test_handover_swap();
+    "nav_contention": nav_test_contention();
+    "nav_mast_pass": nav_test_mast_pass(80000, 20000);
+    "nav_mast_pass_long": nav_test_mast_pass(2000000, 400000);
+    default: found = 0;
+  endcase
+  nav_stream_on = 0;
+  nav_tid_on = 0;
+  if (found) $display("[%0d] nav: test %s body done, %0d errors", cyc_now(), name, nav_errors);
 endtask
