@@ -16,7 +16,7 @@ LINT_small = -GN_ELEM=4 -GN_BEAM=1 -GN_TAP=1 -GN_MAST=16
 LINT_large = -GN_ELEM=32 -GN_BEAM=4 -GN_TAP=5 -GN_MAST=256
 LINT_BUILDS = default small large
 
-.PHONY: all lint test elab synth model-test units sinr sinr-full mutants clean mutants-ci formal \
+.PHONY: all lint test test-long elab synth model-test units sinr sinr-full mutants clean mutants-ci formal \
 	$(addprefix lint-,$(LINT_BUILDS))
 
 all: lint test elab
@@ -62,6 +62,11 @@ test: model-test units sinr
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/tests \
 	  --sim "$(SIM_RUN)" --rinit "$(SIM_RINIT)" --rtl $(SIM_LIST) --tb $(TB_LIST) $(TESTS)
 
+# Long runs outside CI: the largest builds and the residual frequency over 5 ms
+test-long:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/long --lists "dv/tests/long/*.list" \
+	  --sim "$(SIM_RUN)" --rinit "$(SIM_RINIT)" --rtl $(SIM_LIST) --tb $(TB_LIST) $(TESTS)
+
 elab:
 	$(ELAB_RUN) -f $(RTL_LIST)
 	@echo "elab: passed"
@@ -72,7 +77,7 @@ synth:
 	$(SYNTH_SUMMARY) $(BUILD)/synth/synth.log
 
 # Quick tests tried in order on each deliberate fault until one fails
-MUTANT_TESTS ?= rx_latency rx_swap_timed ctl_timed ctl_shadow ctl_regs ctl_rst_rx rx_skew rx_interferer rx_random ctl_tsload ctl_same_ts rx_sweep
+MUTANT_TESTS ?= rx_latency rx_swap_timed ctl_timed ctl_shadow ctl_regs ctl_rst_rx rx_skew rx_interferer rx_random ctl_tsload ctl_same_ts rx_sweep adapt_train tx_random nav_mast_pass adapt_regs nav_handover adapt_resteer adapt_skip adapt_slots tx_timed nav_records
 
 mutants:
 	$(PYTHON) dv/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants --update \

@@ -6,8 +6,8 @@ in it and had only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second reading of the
 plan against the requirements added cases 14 to 19. The table gives each
 failing case, its severity, the fix in the design and the test or run that
-covers it. A finding whose unit is not built yet says so, and the finding is
-also listed in the known issues.
+covers it. A finding whose test fails or is missing is also listed in the
+known issues.
 
 .. list-table::
    :header-rows: 1
@@ -40,21 +40,26 @@ also listed in the known issues.
      - high
      - Only a free shadow is written. A swap needs a ready shadow. A beam in
        flight is not retrained.
-     - ``ctl_shadow``, ``ctl_shadow_bits``. Retraining is not built yet.
+     - ``ctl_shadow``, ``ctl_shadow_bits``, ``adapt_skip`` (a window while
+       the beam's result is in flight is skipped), generator testbench
+       ``gen_wait`` (a result waits for a busy shadow)
    * - 4
      - The spreader summed beams without their shifts, and on receive the
        old bank's shift met the new coefficients for about 10 samples.
      - high
      - Each consumer reads the bank select through its own delay. The
        spreader shifts each beam before the sum over beams.
-     - ``rx_swap_timed`` (banks with shifts 15 and 13). The transmit part
-       is not built yet.
+     - ``rx_swap_timed`` (banks with shifts 15 and 13), ``tx_gain`` (banks
+       with different transmit gains, each beam scaled before the sum),
+       ``tx_timed``
    * - 5
      - New weights were rotated by the recorded NCO phase only, so the
        derotated output stepped by the residual phase at every swap.
      - medium
      - Coefficients are rotated by ``theta_ref + phi_meas - arg(w^H h)``.
-     - Not built yet (coefficient generator).
+     - ``adapt_phase`` fails: 3.9e-3 turns across an adaptive swap against
+       the test's 3e-3 (known issues). The generator testbench holds its own
+       rotation to 1e-6 turns.
    * - 6
      - A transmit soft reset across a swap lost the transmit flip and let the
        generator overwrite live coefficients. A path reset cleared NCO state
@@ -64,46 +69,54 @@ also listed in the known issues.
        beam state cleared by ``rst_n`` only, read by each path through fixed
        delays.
      - ``ctl_rst_rx``, ``ctl_rst_tx``, ``ctl_rst_ctl``, ``ctl_rst_n``,
-       ``rx_resets``. The transmit path is not built yet.
+       ``rx_resets``, ``tx_reset``, ``adapt_rst_ctl``
    * - 7
      - Three 30 dB interferers at 0 dB element SNR put the pre-adaptation
        correlation peak at noise level, so weak training forced a fallback
        every time and the beam never adapted.
      - high
      - Weakness is judged after the solve on ``h^H u``. The tracked lag moves
-       only on a detected peak.
-     - Not built yet (solver, correlator).
+       only on a detected peak. The loading resets to 2^-8 of the trace,
+       because 2^-5 loaded the -5 dB mast below the weak threshold.
+     - ``adapt_sinr_0`` (three 30 dB interferers at -5 dB, adaptive, within
+       0.02 dB), SINR scenarios 10 to 19 (``make sinr``)
    * - 8
      - A backward timestamp load left queued commands to fire 12.5 s later
        and made every later navigation record look old.
      - medium
      - A load cancels the whole queue with its own status. The predictor
        rebases its last record by the load's delta.
-     - ``ctl_tsload``, ``rx_ts_load``. The predictor is not built yet.
+     - ``ctl_tsload``, ``rx_ts_load``, ``nav_tsload`` (forward and backward
+       loads with navigation running), scheduler testbench ``ho_tsload``
    * - 9
      - Weights solved on unfiltered snapshots lost up to 1.3 dB when applied
        through fractional-delay taps.
      - high
      - Snapshots are the element tap lines filtered by the beam's own
        Lagrange taps.
-     - Not built yet (correlator).
+     - SINR scenarios with an end-fire mast at 26 GHz and broadside
+       interferers (``make sinr-full``), ``adapt_sinr_2``, correlator
+       testbench
    * - 10
      - Eight QR engines need 16,896 cycles at 32 elements, over 12,800.
      - medium
      - The engine count is derived from ``N_ELEM``.
-     - Not built yet (solver).
+     - Solver testbench ``interleave`` at N = 4, 16, 23 and 32 (10,482 cycles
+       at 32), ``adapt_train`` with ``N_ELEM=32`` (12,257 cycles)
    * - 11
      - The element path runs 17 cycles ahead of the beam path, so a training
        register of ``W`` lags held the wrong samples for the channel vector.
      - medium
      - The training shift register spans the lags and the path offset.
-     - Not built yet (correlator).
+     - ``adapt_hvec`` (channel vector bit-exact at lags 0, 5, 11 and 15),
+       correlator testbench ``lags``
    * - 12
      - Doppler curvature near a mast takes a straight-line NCO 50 Hz off
        after 5.8 ms.
      - medium
      - The tracker posts prediction-only loads every 2^18 samples.
-     - Not built yet (tracker).
+     - Tracker testbench ``trk_pass_10ms`` (0.15 to 0.3 Hz rms with exact
+       navigation; 112 Hz with 0.3 m bias, a known issue)
    * - 13
      - Two 41-bit carry-propagate adds per adder-tree stage leave no room in
        2.5 ns.
@@ -117,15 +130,16 @@ also listed in the known issues.
      - high
      - Two training sequences per frame. Frequency is acquired from their
        phase difference before the phase loop takes over.
-     - Not built yet (correlator, tracker). Rule in the interface
-       specification.
+     - Tracker testbench ``trk_acq_1k`` and ``trk_acq_1k8`` (about 1.2 Hz
+       rms after acquisition)
    * - 15
      - Weights normalized to ``w^H h = 1`` grow as ``1/|h|``, so a weak
        mast drives the transmit elements into saturation.
      - high
      - A transmit gain per beam and bank, set from the weight norm, replaces
        the receive shift in the spreader.
-     - Not built yet (spreader). Rule in the interface specification.
+     - ``adapt_txgain`` (masts received 25 dB apart, transmit level within
+       1%), generator testbench ``gen_txlevel``
    * - 16
      - A control-plane reset with a swap queued left the shadow queued for
        ever, and a swap refused on a full queue left the shadow ready with no
@@ -134,7 +148,8 @@ also listed in the known issues.
      - A control-plane reset returns queued and ready shadows to free. A
        discard moves a ready shadow to free, by software or by the
        scheduler after a refused swap.
-     - ``ctl_rst_ctl``, ``ctl_shadow``, ``ctl_shadow_bits``
+     - ``ctl_rst_ctl``, ``ctl_shadow``, ``ctl_shadow_bits``, scheduler
+       testbench ``ho_discard`` (refused swap, then discard)
    * - 17
      - The channel vector came from unfiltered elements at one lag while the
        snapshots were filtered, so the solver partly cancelled the wanted
@@ -142,15 +157,18 @@ also listed in the known issues.
      - high
      - The channel vector is correlated from the same Lagrange-filtered
        signals as the snapshots.
-     - Not built yet (correlator). Rule in the interface specification.
+     - SINR scenarios with fractional arrival delays, the reference given the
+       true filtered response (``make sinr``), correlator testbench
+       (filtered channel vector within 1.5% of the aligned channel)
    * - 18
      - Weights changed only on frame boundaries put a passing mast in the
        beam's first null within one 10 ms frame.
      - high
      - Between trainings the generator re-steers the held weights and
        queues swaps at a rate set by the predicted angular speed.
-     - Not built yet (generator, scheduler). Rule in the interface
-       specification.
+     - ``adapt_resteer``, generator testbench ``gen_resteer``, scheduler
+       testbench ``ho_pass``. The beam gain toward a mast passing at 5 m with
+       10 ms frames is not measured yet (known issues).
    * - 19
      - A timestamp load inside the apply lead let an applied command land on
        a sample of the new time base, neither applied at its timestamp nor

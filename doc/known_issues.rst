@@ -1,90 +1,64 @@
 Landshut-BF known issues
 ========================
 
-This list holds every feature not yet built, every target not yet met or
-measured, every failing test kept in the suite, and every weakness of the
-design or its verification that is known. A release has no entry of the
-first three kinds.
+This list holds every target not yet met or measured, every failing test
+kept in the suite, every check not yet run, and every weakness of the design
+or its verification that is known. A release has no entry of the first two
+kinds and no known data corruption or hang. Every feature of the first
+release is built and runs at the top level.
 
-Features not built
-------------------
+Failing tests kept in the suite
+-------------------------------
 
 .. list-table::
    :header-rows: 1
 
-   * - Feature
-     - What you see now
-   * - Transmit path (inverse beam map, pre-rotation, spreader, transmit
-       gain, per-element calibration)
-     - ``s_tx_tready`` and ``m_elem_tvalid`` stay low. ``TX_CAL_I``,
-       ``TX_CAL_Q``, ``CTRL.TX_EN`` and ``BEAM_CFG.TX_CONJ`` are storage only,
-       ``CAP1.L_TX`` reads 0 and ``TX_UNDERFLOW`` never sets.
-   * - Training correlator, weight solver, coefficient generator and Doppler
-       tracker
-     - The training-slot, channel-vector, weight and snapshot windows and
-       per-beam offsets 0x1C to 0x3F return ``SLVERR``. Coefficients come
-       from software only. ``TRAIN_SKIP``, ``SLOT_CONFLICT``,
-       ``WEAK_TRAIN``, ``FALLBACK`` and ``WEIGHTS_READY`` never set.
-   * - Geometry predictor and handover scheduler
-     - ``s_nav_tready`` stays low and the mast-table window returns
-       ``SLVERR``. ``CTRL.AUTO`` and ``BEAM_CFG.AUTO`` have no effect. The
-       navigation and handover interrupt bits never set, and the sequencer's
-       handover and tracker request ports are tied off.
-   * - RAM wrappers (single-port and 1R1W) with simulation models of the
-       ASAP7 macros
-     - Not needed by the built units, which keep their state in registers.
+   * - Test
+     - What fails
+   * - ``adapt_phase`` (top level)
+     - The derotated beam output steps by 3.9e-3 turns (1.4 degrees) across
+       an adaptive swap and by 1.7e-3 turns across a fallback swap, against
+       the 3e-3 turns that the test allows. The generated banks meet the
+       generator's own rotation rule to 1.6e-7 turns. The step comes from
+       ``phi_meas`` and ``arg(w^H h)`` being measured on the training
+       sequence at an integer lag while the mast arrives between lags, so
+       they weight the channel by the training spectrum and not the data's.
+       No end-to-end bound is specified yet.
+   * - ``trk_pass_10ms`` with 0.3 m navigation bias (tracker testbench)
+     - 112 Hz rms against the 50 Hz target. With frames of 10 ms the loop
+       needs the navigation within about 0.1 m near a mast (0.1 m gave
+       30 Hz rms). At 1 ms frames the same bias gives 1.6 Hz rms.
+   * - ``low_load`` at ``N_ELEM`` 32 (solver testbench)
+     - At ``LOAD`` of 2^-12 with three 31 dB interferers the weight error
+       reaches 2^-9.7 against the 2^-10 bound. The specification states
+       the bound for ``LOAD`` of 2^-8 and up.
 
-Design-review findings waiting for their units
------------------------------------------------
-
-Findings 5, 7, 9, 10, 11, 12, 14, 15, 17 and 18 of the design review, and the
-parts of findings 3, 4, 6, 8 and 16 that concern retraining, the transmit
-path, the geometry predictor and the scheduler's discard after a refused
-swap, have their fix in the interface specification or the plan but no test
-yet, because their units are not built. The planned tests are in the
-verification plan.
-
-Targets not yet measured
-------------------------
+Targets with little margin
+--------------------------
 
 .. list-table::
    :header-rows: 1
 
    * - Target
-     - Reason
-   * - All four beams' weights within 12,800 cycles of the last training
-       sample
-     - The solver and generator are not built.
-   * - Output SINR within 0.5 dB of a float64 MVDR on 95% of 200 scenarios
-     - The adaptive loop is not built.
-   * - Residual frequency error of 50 Hz rms through zero Doppler at
-       176 kHz/s and 0 dB element SNR
-     - The correlator and tracker are not built.
-   * - Transmit latency of 48 cycles or fewer
-     - The transmit path is not built.
+     - Detail
+   * - Weights ready within 12,800 cycles at ``N_ELEM`` 32
+     - Measured 12,257 cycles (``adapt_train`` with ``N_ELEM=32``), 543
+       cycles of margin. The solver alone takes 10,482 of its 10,500-cycle
+       share at N=32.
+   * - Residual frequency error in the default build
+     - Measured only in a reduced build with an exact mast table
+       (``nav_mast_pass``, 0.55 Hz rms). The default-build run over 5 ms is
+       in ``make test-long`` and has not been run.
 
 Checks not run yet
 ------------------
 
 Line and branch coverage, formal proofs in CI, place and route
 (``make pnr``), equivalence of the routed netlist and the gate-level test from
-unknown state are not run yet. They join once every unit runs at the top
-level. The 30 deliberate faults of the mutant table have been run once with
-``make mutants``, and CI reruns every caught fault against its catching test.
-The bounded proof of the sequencer, time base and beam state rules
-(``make formal``, depth 20, about 15 minutes) is outside CI.
-
-Verilator does not build the whole testbench yet. With the control tests
-included, its C++ compile did not finish in 25 minutes, because every task
-is inlined into one test process. The receive tests alone build and pass,
-but under Verilator two bound assertions fail that the simulator passes on
-the same runs (the combiner's tree-sum check with random coefficients and the
-beam state's free-to-ready check in ``rx_interferer``). Both take
-``$past`` of a signal declared inside a generate loop, the pattern that gave
-false failures under Verilator in the receive back end's checker until it was
-rewritten with explicit history registers. That cause is not confirmed for
-these two, so they stand here as open, and coverage cannot be measured until
-they are settled.
+unknown state are not run yet. The bounded proof of the sequencer, time base
+and beam state rules (``make formal``, depth 20, about 15 minutes) is outside
+CI. The 200 SINR scenarios run outside CI (``make sinr-full``, about one
+minute on eight idle cores); CI runs the first 24.
 
 Weaknesses
 ----------
@@ -119,11 +93,50 @@ Weaknesses
      - At 400 MHz, 200 kHz lies within two bins of DC in the 4,096-point
        measurement, so spurs inside the window's main lobe are not measured.
    * - Static settings in flight
-     - ``DC``, ``GAIN``, ``SKEW`` and ``ELEM_EN`` are checked only when they
-       are changed while the receive path is idle.
+     - ``DC``, ``GAIN``, ``SKEW``, ``ELEM_EN``, ``TX_CAL`` and ``TX_CONJ``
+       are checked only when they are changed while their path is idle.
+   * - Automatic mode at the top level
+     - From the ``HO_CTRL.INIT`` write on, the reference model does not
+       predict beam and element data, beam-state reads or ``irq``, because
+       the scheduler's and tracker's commands are not visible at the ports.
+       The navigation tests check roles, ``m_beam_tid``, one sample per
+       valid tag and constant latency on their own. The handover with a
+       bank swap on one sample is checked through shadow-state reads and the
+       ``m_beam_tid`` switch, not bit for bit.
+   * - Geometry outputs
+     - Angle, range, Doppler and rate are checked against float64 in the
+       geometry testbench only. No port shows them, so the top level checks
+       them through the tracker's result.
+   * - Mast index and table
+     - The mast index only steps forward, so the table must be sorted by
+       position and the train must run forward. The table has no reset, so
+       every entry a beam or the index can name must be written first. The
+       same holds for training slots.
+   * - Re-steering through closest approach
+     - The generator's re-steer and the scheduler's re-steer rate are
+       tested, but no test measures the beam gain toward a mast passing at
+       5 m through closest approach with 10 ms frames.
+   * - Generator run stopped by software
+     - Marking a shadow ready in ``SHADOW_CTRL`` while the generator writes
+       it stops the run and leaves mixed coefficients in that shadow.
+   * - Solver inputs
+     - A ``res_valid`` for a beam still being solved is ignored, and only a
+       checker reports it. Unknown inputs (for example an unwritten training
+       slot) pass through the solver as unknown weights.
+   * - Snapshot RAM port
+     - A lane writing a snapshot row in the cycle the solver reads that beam
+       would give the solver wrong data. The solver only reads a beam after
+       its result is complete, and an assertion guards the case.
+   * - Module length
+     - ``lsbf_solver_solve`` has about 890 lines, above the split guideline.
+   * - Area
+     - The spreader (about 766,000 cells) and the four correlator lanes
+       (about 800,000 cells, mostly 192 element multipliers per lane) are
+       each larger than the whole receive path, so layout will go unit by
+       unit.
    * - Synthesis timing before buffering
-     - The netlist timed with ideal clocks and no buffering misses 400 MHz by
-       204 ps (``make synth``) on high-fanout coefficient registers into the
-       multipliers, while the layout estimate meets it by 64 ps. A second
-       synthesis that copied the coefficient registers reached -198 ps. Only
-       place and route will settle which figure holds.
+     - Unit synthesis meets 400 MHz by the layout estimate but shows misses
+       of 100 ps to 430 ps on the netlist before buffering (coefficient
+       fanout into the combiner and spreader multipliers, the gain product of
+       the spreader, the correlator's element accumulators, the solver's lane
+       multiply). Only place and route will settle which figure holds.

@@ -76,6 +76,16 @@ initial reset. Numbers are hexadecimal unless stated.
    * - ``out.txt``
      - ``cyc port tuser tid data``
      - each valid ``m_beam`` sample
+   * - ``tx.txt``
+     - ``cyc ready valid d0 ...``
+     - every cycle: the ``s_tx_tready`` and ``s_tx_tvalid`` masks and each
+       port's ``tdata``
+   * - ``elem.txt``
+     - ``cyc valid d0 ...``
+     - each cycle with an ``m_elem`` sample
+   * - ``nav.txt``
+     - ``cyc ready record``
+     - each ``s_nav`` transfer, the record as 40 digits
 
 The model reads these files, predicts every ``m_beam`` sample, every write
 and read response, the read data of every register whose value the
@@ -123,33 +133,105 @@ design from random register values.
      - ``ctl_regs``, ``ctl_reg_errors``, ``ctl_axi_order``,
        ``ctl_w1c_collide``, ``ctl_int_force``, ``ctl_irq``
 
-Planned tests
--------------
+Adaptive loop, transmit and navigation tests
+--------------------------------------------
 
-These cases wait for units that are not built yet. Each comes from a fault
-found in the plan, and the rule that answers it is in the interface
-specification.
+The adaptive tests (``dv/tests/adapt.list``) drive plane waves and each
+mast's two training sequences per frame from the array channel model, and
+the reference model checks the correlator's results and the generator's
+steering and taps bit for bit, the solver's weights in float64 against
+NumPy's MVDR, and the generated banks against the generator's rules. The
+transmit tests (``dv/tests/tx.list``) check every ``m_elem`` sample bit for
+bit. The navigation tests (``dv/tests/nav.list``) stream records from the
+mast geometry and check the records' rules, the mast table and, in
+automatic mode, roles, sample flow and latency on their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Tests
+   * - Training slots, registers, RAM accesses meeting the datapath
+     - ``adapt_slots``, ``adapt_regs``, ``adapt_ram``
+   * - Training to weights to a timed swap on every beam, weights-ready
+       time
+     - ``adapt_train``
+   * - SINR on ``m_beam`` against a float64 MVDR
+     - ``adapt_sinr_0``, ``adapt_sinr_1``, ``adapt_sinr_2``
+   * - Phase continuity across adaptive and fallback swaps, channel vector
+       at several lags
+     - ``adapt_phase``, ``adapt_hvec``
+   * - Windows in flight, slot conflicts, control-plane reset in mid-solve
+     - ``adapt_skip``, ``adapt_slot_conflict``, ``adapt_rst_ctl``
+   * - Transmit gain, re-steering
+     - ``adapt_txgain``, ``adapt_resteer``
+   * - Transmit traffic with underflow, latency, timed changes, reset,
+       gains, enable, sweep
+     - ``tx_random``, ``tx_random_rinit``, ``tx_latency``, ``tx_timed``,
+       ``tx_reset``, ``tx_rx``, ``tx_gain``, ``tx_enable``, ``tx_sweep``
+   * - Navigation records, readiness, timestamp loads, mast table,
+       staleness
+     - ``nav_records``, ``nav_ready``, ``nav_tsload``, ``nav_mast_table``,
+       ``nav_stale``
+   * - Handover end to end, with a bank swap on the same sample, command
+       sources contending
+     - ``nav_handover``, ``nav_handover_swap``, ``nav_contention``
+   * - Residual frequency through zero Doppler
+     - ``nav_mast_pass`` (reduced build), ``nav_mast_pass_long`` (default
+       build, outside CI)
+
+Unit testbenches
+----------------
+
+The hardest units have testbenches of their own (``make units``), each
+checked against an independent float64 or bit-exact reference written from
+the interface specification. The solver's testbench also runs the 200 SINR
+scenarios of ``dv/solver/scenarios.py``: up to three interferers at up to
+30 dB INR, element SNR from -5 to 20 dB, a dead element, a 40 dB saturating
+interferer, an end-fire mast at 26 GHz with broadside interferers and
+fractional arrival delays, each compared with NumPy's MVDR on the same
+snapshots and loading.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cases
+   * - Weight solver
+     - random covariances at N = 4 to 32, dead element, 40 dB interferer,
+       weak training and each fallback cause, exponent extremes, soft reset
+       in mid-solve, four beams interleaved at N = 4, 16, 23 and 32
+   * - Training correlator
+     - manual window timer, RAM wrappers, windows at every lag, detection
+       rules, timestamp jumps
+   * - Coefficient generator
+     - steering, adaptive and fallback results, re-steering, priority of a
+       result over a re-steer, a result waiting for a busy shadow, transmit
+       level, clamped delays
+   * - Transmit path
+     - random traffic with swaps, map changes, enables, resets and
+       underflow at five builds
+   * - Geometry predictor
+     - a train passing several masts, records, staleness, table sizes
+   * - Handover scheduler
+     - a train passing four masts, a navigation stall, deferral to the
+       limit, a velocity reversal, a refused swap and its discard, a slot
+       conflict, a timestamp load, a control-plane reset in mid-handover
+   * - Doppler tracker
+     - acquisition from 1 kHz and 1.8 kHz residuals, mast passes with 1 ms
+       and 10 ms frames, navigation bias, timestamp load, reset, missed
+       detections
+
+Cases not yet covered
+---------------------
 
 .. list-table::
    :header-rows: 1
 
    * - Case
-     - Test
-   * - A mast carrier exactly one cycle per frame off the prediction (1 kHz
-       at 1 ms frames), and 1 m of navigation error near a mast
-     - The tracker acquires frequency from the two training sequences of a
-       frame and ends within 50 Hz rms, starting far from lock.
-   * - A mast received 25 dB weaker than another, same transmit input
-     - Transmit element levels stay within the set level and never
-       saturate, whatever the receive level.
-   * - A 16-element line along the track, distant mast, true peak 0.4
-       sample off the tracked lag, 20 dB element SNR
-     - Output SINR within 0.5 dB of a float64 MVDR given the true filtered
-       response, not the integer-lag channel vector.
+     - Reason
    * - 10 ms frames, 97 m/s, mast 5 m off the track, passing closest
-       approach
-     - The beam keeps the mast off its first null between trainings through
-       re-steering swaps, and the tracker keeps its measurement.
-   * - A swap refused on a full queue by the scheduler
-     - The scheduler discards the ready shadow and the next result is
-       written and swapped.
+       approach: the beam keeps the mast off its first null between
+       trainings through re-steering swaps
+     - The re-steer and its rate are tested apart, the beam gain through
+       closest approach is not measured yet.

@@ -3,19 +3,21 @@
 Landshut-BF is a 16-element, four-beam wideband digital beamformer for
 rail-to-ground millimetre-wave links. It sits between a train's array
 converters and its OFDM modem, forms space-time beams from the element
-streams, derotates each beam's Doppler with its own NCO, and applies every
+streams with adaptive MVDR weights, derotates each beam's Doppler with its own
+NCO, hands beams from mast to mast on a predicted schedule, and applies every
 change to the data path as a timed command that lands on one exact sample, so
 the latency never moves.
 
 ```
  s_elem[16] -> ingest -> skew -> combiner -> rotator -> beam map -> m_beam[4]
-                                    ^            ^           ^
-                                 coef banks     NCO x4     beam map
-                                    ^            ^           ^
+                 |                  ^           ^   |
+                 |               coef banks   NCO x4 +--> correlator (beam taps)
+                 +--> correlator -> solver -> generator -^       ^
+                        ^  training RAM, snapshots                |
+ s_tx[4] -> inverse map -> pre-rotation -> spreader -> tx cal -> m_elem[16]
+ s_nav -> geometry predictor -> handover scheduler, tracker -> sequencer
  frame_sync -> time base -> now -> sequencer (timed queue) -> shared beam state
- s_axil -> AXI4-Lite slave -> registers, coefficient banks, interrupts -> irq
- s_tx[4] -> (transmit path, not built yet) -> m_elem[16]
- s_nav -> (geometry predictor, not built yet)
+ s_axil -> AXI4-Lite slave -> registers, windows, interrupts -> irq
 ```
 
 ## Features
@@ -24,24 +26,41 @@ the latency never moves.
   `N_ELEM` 4 to 32, `N_BEAM` 1 to 4, `N_TAP` 1 to 5, `N_MAST` 16 to 256.
 - Per-element DC removal, 18-bit complex gain, skew alignment up to 8 samples,
   timestamp tagging and saturating counters.
-- Receive combiner with two banks of 18-bit coefficients per beam and a
-  per-bank output shift, carry-save adder trees and exact rounding.
+- Receive combiner and transmit spreader on two banks of 18-bit coefficients
+  per beam, with a receive shift and a transmit gain per bank, carry-save
+  adder trees and exact rounding.
 - Per-beam NCO with 32-bit phase, frequency with 24 extra fraction bits and
   frequency rate; phase is continuous across every load.
 - A 16-entry sorted queue of timed bank swaps, NCO loads and beam-map
-  changes, with late detection, cancellation and shadow-bank states.
+  changes from software, the handover scheduler and the tracker, with late
+  detection, cancellation and shadow-bank states.
+- Training correlator per beam: 16-lag beam correlation, channel vector and
+  64 snapshots through the beam's own Lagrange taps, phases of both training
+  sequences and the residual frequency.
+- Weight solver: folded complex Givens QR on CORDIC cell engines in block
+  floating point, diagonal loading, two triangular solves, weak-training and
+  fallback tests; the engine count follows `N_ELEM`.
+- Coefficient generator: steering vector and Lagrange fractional delays,
+  phase-continuous rotation, power-of-two normalization, transmit gain and
+  re-steering of held weights.
+- Geometry predictor on the navigation stream and the mast table, handover
+  scheduler with make-before-break roles, and a per-beam Doppler tracker with
+  frequency acquisition and a second-order phase loop.
 - AXI4-Lite register block with the register types of the SD host
   controller conventions, interrupt status, enables and force.
 
 The interface specification in `doc/` gives the ports, registers and
-bit-exact arithmetic, and the register header for software is `lsbf_regs.h`.
+arithmetic, and the register header for software is `lsbf_regs.h`.
 
 ## Use
 
 | Command | What it does |
 |---|---|
-| `make -j3 lint && make test elab mutants-ci` | the test command, run by `.ci/run`: lint of three builds, the model's own tests, every top-level test against the reference model, structural checks, and every caught deliberate fault against its catching test |
-| `make test TESTS="name ..."` | selected tests |
+| `make -j3 lint && make test elab mutants-ci` | the test command, run by `.ci/run`: lint of three builds, the model's own tests, the unit testbenches, 24 of the SINR scenarios, every top-level test against the reference model, structural checks, and every caught deliberate fault against its catching test |
+| `make test TESTS="name ..."` | selected tests (the unit benches and SINR subset run first) |
+| `make units` | the unit testbenches of the solver, correlator, generator, spreader, geometry predictor, scheduler and tracker |
+| `make sinr-full` | all 200 SINR scenarios against a float64 MVDR, outside CI |
+| `make test-long` | the largest builds and the 5 ms residual-frequency run, outside CI |
 | `make synth` | synthesis for ASAP7 at 400 MHz with the timing summary |
 | `make mutants` | runs every deliberate one-line fault of `dv/mutants.tsv` through the quick tests and records the catching test |
 | `make formal` | bounded proof of the sequencer, time base and beam state rules (depth 20, outside CI) |
@@ -54,14 +73,16 @@ page in `tools/`.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Receive latency, element port to beam port | 48 cycles or fewer | 28 cycles on every sample of every build tested | `make test` (`rx_latency` and every test's checker) |
+| Transmit latency, beam port to element port | 48 cycles or fewer | 25 cycles on every sample of every build tested | `make test` (`tx_latency` and every test's checker) |
 | NCO and rotator SFDR, up to plus or minus 200 kHz | 90 dBc or more | 114.5 to 119.6 dBc | `make test` (`rx_sfdr_coherent`, `rx_sfdr_edge`) |
-| Clock, ASAP7 slow corner | 400 MHz | met by 64 ps in the layout estimate; the netlist timed with ideal clocks and no buffering misses by 204 ps | `make synth` |
-| Size, default build | | 701,837 cells, 113,273 registers, 110,544 um2 | `make synth` |
-| Critical path with ideal clocks | | coefficient register into a combiner multiplier's partial product | `make synth` |
-| Top-level tests | | 58 passed, 0 failed | `make test` |
-| Deliberate one-line faults | 30 | 28 caught, 1 proved equivalent, 1 waived | `make mutants` |
+| Last training sample to the fourth shadow ready, default build | 12,800 cycles or fewer | 8,939 cycles | `make test` (`adapt_train`) |
+| The same at `N_ELEM` 32 | 12,800 cycles or fewer | 12,257 cycles | `make test` (`adapt_train` with `N_ELEM=32`) |
+| Solver alone, four beams, first result request to last result | | 4,383 (N=4), 7,823 (N=16), 7,647 (N=23), 10,482 (N=32) cycles | `make units` (solver `interleave`) |
+| Output SINR against a float64 MVDR on the same snapshots and loading | within 0.5 dB on 95% of 200 scenarios | 200 of 200, largest difference 0.002 dB | `make sinr-full` (CI runs 24 with `make sinr`) |
+| Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 0.55 Hz rms (4 elements, 3 beams, 1 tap, frames of 20,000 samples, 80,000-sample window at closest approach, exact mast table) | `make test` (`nav_mast_pass`) |
 
-The transmit latency, the weight solution time, the SINR against a float64
-MVDR and the residual frequency error wait for the units that produce them.
-Known issues, missing features and missed targets are listed in the known
-issues document in `doc/`.
+The residual-frequency run uses a reduced build and short frames so that it
+fits CI. The default build with 1 ms frames over a 5 ms window (about 4.4
+million cycles) is in `make test-long` and has not been run. Synthesis,
+deliberate faults and the test counts are in the known issues document in
+`doc/`, which also lists every missed target, failing test and weakness.
