@@ -330,7 +330,8 @@ The receive beam map has, for each port ``p < N_BEAM``, a 2-bit physical
 beam ``RX_MAP[p]`` and an enable ``RX_EN[p]``. Port ``p`` presents beam
 ``RX_MAP[p]`` of tag ``t`` when ``RX_EN[p]`` and ``V[t]`` are both set, with
 ``m_beam_tuser = t`` and ``m_beam_tid = {MAST_IDX[RX_MAP[p]], RX_MAP[p]}``
-(``MAST_IDX`` as in ``BEAM_CFG`` when the sample leaves). A sample presented
+(``MAST_IDX`` as in ``BEAM_CFG`` when the sample leaves, or in automatic mode
+the mast that the handover scheduler assigned to the beam). A sample presented
 on ``s_elem`` in the cycle where ``now`` is ``t`` leaves ``m_beam`` in the
 cycle ``L_RX`` later, for every build, every skew setting of zero and every
 command. After reset the map is the identity with every port enabled.
@@ -863,6 +864,12 @@ Beam ``b`` starts at 0x100 + 0x40 b.
      - RO
      - 0
      - 15:0 saturated output samples, saturating, cleared by ``CNT_CLR``
+
+A beam with ``BEAM_CFG.AUTO`` set is steered from the geometry predictor's
+direction cosines and carrier for its mast instead of ``DIR`` and
+``CARRIER``. In automatic mode (``CTRL.AUTO``) every beam that the handover
+scheduler has assigned to a mast is steered that way, whatever its ``AUTO``
+bit.
 
 The adaptive loop adds these per-beam registers.
 
