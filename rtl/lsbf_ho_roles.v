@@ -42,17 +42,7 @@ module lsbf_ho_roles #(
   reg [N_BEAM-1:0] mast_valid_reg;
   reg [MW-1:0] ahead_mast_reg;
 
-  // Set one beam's bit
-  function [N_BEAM-1:0] one_hot;
-    input [BW-1:0] beam;
-    integer k;
-    begin
-      one_hot = {N_BEAM{1'b0}};
-      for (k = 0; k < N_BEAM; k = k + 1) begin
-        one_hot[k] = beam == k[BW-1:0];
-      end
-    end
-  endfunction
+  `include "lsbf_beam_bits.vh"
 
   // Find the beam on a port
   function [BW-1:0] beam_on;

@@ -119,20 +119,7 @@ module lsbf_tracker #(
     end
   endfunction
 
-  // Read one beam's bit
-  function pick;
-    input [N_BEAM-1:0] bits;
-    input [1:0] beam;
-    integer k;
-    begin
-      pick = 1'b0;
-      for (k = 0; k < N_BEAM; k = k + 1) begin
-        if (beam == k[1:0]) begin
-          pick = bits[k];
-        end
-      end
-    end
-  endfunction
+  `include "lsbf_beam_bits.vh"
 
   wire clear = !rst_n || ctl_rst;
 
