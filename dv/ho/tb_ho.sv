@@ -39,10 +39,12 @@ module tb_ho #(
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  int frame_len = FRAME_LEN;
   logic ctl_rst = 1'b0;
   logic ctrl_auto = 1'b0;
   string test_name;
   int errors = 0;
+  longint cycle_limit = 10_000_000;
 
   always #5 clk = !clk;
 
@@ -68,7 +70,7 @@ module tb_ho #(
       .clk           (clk),
       .rst_n         (rst_n),
       .frame_sync    (frame_sync),
-      .cfg_frame_len (FRAME_LEN),
+      .cfg_frame_len (frame_len),
       .cfg_load_value(load_value),
       .load_arm      (load_arm),
       .ts_now        (ts_now),
@@ -190,7 +192,7 @@ module tb_ho #(
       .cfg_defer_limit    (cfg_defer_limit),
       .cfg_resteer_step   (cfg_resteer_step),
       .cfg_margin         (cfg_margin),
-      .cfg_frame_len      (FRAME_LEN),
+      .cfg_frame_len      (frame_len),
       .cfg_train_offset   ({N_BEAM{train_offset}}),
       .ts_now             (ts_now),
       .load_pending       (load_pending),
@@ -280,12 +282,17 @@ module tb_ho #(
   real pos0_m = 0.0;
   longint cycle = 0;
   real speed = SPEED;
+  real mast_x0 = MAST_X0;
+  real mast_spacing = MAST_SPACING;
+  real mast_y = MAST_Y;
+  real margin_m = MARGIN_M;
+  real start_pos = 0.0;
   logic [1:0] mast_slot[N_MAST];
   logic geo_run = 1'b0;
   logic vel_glitch = 1'b0;
 
   function automatic real mast_x(input int m);
-    return MAST_X0 + MAST_SPACING * m;
+    return mast_x0 + mast_spacing * m;
   endfunction
 
   // Place the train by bench cycle, which a timestamp load does not move
@@ -320,9 +327,9 @@ module tb_ho #(
           if (beam_mast_valid[b] && m < N_MAST) begin
             real dx, r;
             dx = mast_x(m) - pos;
-            r  = $sqrt(dx * dx + MAST_Y * MAST_Y);
+            r  = $sqrt(dx * dx + mast_y * mast_y);
             geo_u[16*b+:16] <= 16'($rtoi(dx / r * 16384.0));
-            geo_v[16*b+:16] <= 16'($rtoi(MAST_Y / r * 16384.0));
+            geo_v[16*b+:16] <= 16'($rtoi(mast_y / r * 16384.0));
             geo_range[32*b+:32] <= 32'($rtoi(r * 1024.0));
             geo_delay[32*b+:32] <= 32'($rtoi(r / C_LIGHT * FS * 256.0));
             geo_slot[2*b+:2] <= mast_slot[m];
@@ -366,6 +373,20 @@ module tb_ho #(
   int resteers[N_BEAM];
   logic pend_rsp = 1'b0;
   logic pend_refused = 1'b0;
+
+  // Model every bank as steering-vector weights, pointed where its run took the direction
+  logic resteer_drop = 1'b0;
+  real resteer_dir[N_BEAM];
+  real shadow_dir[N_BEAM];
+  longint resteer_taken[N_BEAM];
+  longint shadow_taken[N_BEAM];
+  real active_dir[N_BEAM];
+  logic [N_BEAM-1:0] active_known;
+  longint applied_at[N_BEAM];
+
+  function automatic real geo_dir(input int b);
+    return real'($signed(geo_u[16*b+:16])) / 16384.0;
+  endfunction
 
   assign req_ready = rst_n && !ctl_rst;
 
@@ -414,6 +435,7 @@ module tb_ho #(
         resteers[b] <= 0;
       end
       busy <= '0;
+      active_known <= '0;
       map_applied <= 32'h0F_E40F_E4;
     end else begin
       // Take and judge a request
@@ -431,8 +453,8 @@ module tb_ho #(
           fail($sformatf(
                "swap of beam %0d: immediate %b, train_busy %b", req_beam, req_imm, busy_q[req_beam]
                ));
-        if (req_kind == 2'd0 && !req_imm && ((longint'(req_ts) - longint'(frame_last)) % FRAME_LEN != 0 ||
-            longint'(req_ts) > longint'(ts_now) + 32 + FRAME_LEN))
+        if (req_kind == 2'd0 && !req_imm && ((longint'(req_ts) - longint'(frame_last)) % frame_len != 0 ||
+            longint'(req_ts) > longint'(ts_now) + 32 + frame_len))
           fail($sformatf(
                "training swap of beam %0d at %0d, not the first boundary", req_beam, req_ts));
         if (req_kind == 2'd0 && refuse_swaps > 0) refuse_swaps--;
@@ -469,6 +491,9 @@ module tb_ho #(
               if (queue[i].arg0[b]) begin
                 shadow[b] <= SH_GUARD;
                 guard_left[b] <= GUARD_LEN;
+                active_dir[b] <= shadow_dir[b];
+                active_known[b] <= 1'b1;
+                applied_at[b] <= cycle;
                 if (result_at[b] < 0) busy[b] <= 1'b0;
                 swaps_applied[b] <= swaps_applied[b] + 1;
               end
@@ -525,16 +550,24 @@ module tb_ho #(
             !(block_train[b] && window_at[b] >= block_from[b]) && shadow[b] == SH_FREE &&
             !ho_discard[b]) begin
           shadow[b] <= SH_READY;
+          shadow_dir[b] <= geo_dir(b);
+          shadow_taken[b] <= cycle;
           result_at[b] <= -1;
         end
         if (resteer_req[b]) begin
           resteers[b] <= resteers[b] + 1;
           if (shadow[b] != SH_FREE || busy[b]) fail($sformatf("re-steer of busy beam %0d", b));
-          resteer_at[b] <= int'(cycle) + RESTEER_LAT;
+          if (!resteer_drop) begin
+            resteer_at[b]  <= int'(cycle) + RESTEER_LAT;
+            resteer_dir[b] <= geo_dir(b);
+            resteer_taken[b] <= cycle;
+          end
         end
         if (resteer_at[b] >= 0 && cycle >= resteer_at[b]) begin
           if (shadow[b] == SH_FREE && !busy[b]) begin
             shadow[b] <= SH_READY;
+            shadow_dir[b] <= resteer_dir[b];
+            shadow_taken[b] <= resteer_taken[b];
           end
           resteer_at[b] <= -1;
         end
@@ -649,11 +682,11 @@ module tb_ho #(
         a = beam_on_port(map_applied, 0);
         $display("[%0t] handover %0d at %0d: position %0.3f m, AHEAD beam %0d on mast %0d", $time,
                  done_count, b_ts, pos_b, a, beam_mast[8*a+:8]);
-        if ((b_ts - longint'(frame_last)) % FRAME_LEN != 0) fail("handover off a frame boundary");
+        if ((b_ts - longint'(frame_last)) % frame_len != 0) fail("handover off a frame boundary");
         if (check_physics) begin
           int old_mast;
           old_mast = int'(beam_mast[8*a+:8]) - 1;
-          if (pos_b - mast_x(old_mast) <= MARGIN_M - 0.01)
+          if (pos_b - mast_x(old_mast) <= margin_m - 0.01)
             fail($sformatf(
                  "handover ahead of the margin: %0.3f m past mast %0d",
                  pos_b - mast_x(
@@ -662,10 +695,10 @@ module tb_ho #(
                  old_mast
                  ));
           if (pos_at(
-                  cycle - 1 - FRAME_LEN
+                  cycle - 1 - frame_len
               ) - mast_x(
                   old_mast
-              ) > MARGIN_M + 0.01 && defer_count == 0 && !geo_alarm)
+              ) > margin_m + 0.01 && defer_count == 0 && !geo_alarm)
             fail("handover a frame later than the margin allows");
           if (mast_x(beam_mast[8*a+:8]) <= pos_b) fail("new AHEAD mast is behind the train");
         end
@@ -709,14 +742,14 @@ module tb_ho #(
     wait_cycles(4);
     rst_n = 1'b1;
     wait_cycles(2);
-    pos0_m  = -real'(cycle) * SPEED / FS;
+    pos0_m  = start_pos - real'(cycle) * speed / FS;
     geo_run = 1'b1;
     @(negedge clk);
     frame_sync = 1'b1;
     @(negedge clk);
     frame_sync = 1'b0;
     reg_write(ADDR_HO_CFG, cfg);
-    reg_write(ADDR_HO_MARGIN, 32'($rtoi(MARGIN_M * 1024.0)));
+    reg_write(ADDR_HO_MARGIN, 32'($rtoi(margin_m * 1024.0)));
     reg_write(ADDR_HO_CTRL, 32'h1, 1'b1);
     ctrl_auto = 1'b1;
     init_scheduler();
@@ -1023,6 +1056,322 @@ module tb_ho #(
     if (value != 32'h0) fail($sformatf("HO_CTRL reads %h after TRK_RESTART", value));
   endtask
 
+  // ------------------------------------------------------------------
+  // Re-steering through closest approach
+
+  // Compress time by PASS_SCALE: frames are PASS_SCALE times shorter and the
+  // train runs PASS_SCALE times faster, so the angle moves per frame exactly
+  // as with 10 ms frames at 350 km/h. Each prediction then covers PASS_SCALE
+  // times more angle, which only widens the re-steer tolerance.
+  localparam int PASS_SCALE = 20;
+  localparam int PASS_FRAME_LEN = 4_000_000 / PASS_SCALE;
+  localparam real PASS_SPEED = 350.0 / 3.6 * PASS_SCALE;
+  localparam real PASS_MAST_Y = 5.0;
+  localparam real PASS_SPACING = 30.0;
+  localparam int PASS_MAST = 2;
+  localparam real PASS_LEAD = 15.0;
+  localparam real PASS_SPAN = 10.0;
+
+  // 1/36 turn at the edge of the default line, the step the specification gives
+  localparam int RESTEER_STEP = 121;
+  localparam int DIR_TOL = 4;
+  localparam int ARRAY_N = 16;
+  localparam real EDGE_WL = 3.75;
+  localparam real MAIN_LOBE_DB = -3.0;
+  localparam int GAIN_EVERY = 40;
+  localparam int MAX_FRAMES = 64;
+  localparam int REPORT_MAX = 5;
+
+  logic watch_on = 1'b0;
+  int watch_beam = 0;
+  real watch_x = 0.0;
+  int pass_frame;
+  int ca_frame;
+
+  // Per-frame records of the watched beam
+  int fr_resteers[MAX_FRAMES];
+  int fr_swaps_now[MAX_FRAMES];
+  int fr_swaps_boundary[MAX_FRAMES];
+  int fr_windows[MAX_FRAMES];
+  real fr_gain[MAX_FRAMES];
+  logic fr_in_span[MAX_FRAMES];
+
+  // Re-steer rule state
+  logic ref_valid;
+  int ref_u, ref_v;
+  int last_u, last_v;
+  int tick_move;
+  int judge_left;
+  logic judge_eligible;
+  logic judge_request;
+  int judge_moved;
+
+  // Results of a pass
+  int missed, early, edge_over, span_requests;
+  logic unsteered;
+  real worst_edge_deg;
+  real worst_gain, worst_gain_free, worst_gain_busy;
+  int busy_samples, free_samples;
+  real shortest_hold;
+
+  // Array gain toward u_true of uniform weights steered to u_steer, in dB
+  function automatic real gain_db(input real u_true, input real u_steer);
+    real re, im, phase;
+    re = 0.0;
+    im = 0.0;
+    for (int e = 0; e < ARRAY_N; e++) begin
+      phase = 2.0 * 3.141592653589793 * (0.5 * e - EDGE_WL) * (u_true - u_steer);
+      re += $cos(phase);
+      im += $sin(phase);
+    end
+    return 10.0 * $log10((re * re + im * im) / real'(ARRAY_N * ARRAY_N));
+  endfunction
+
+  function automatic real mast_u(input longint at_cycle);
+    real dx;
+    dx = watch_x - pos_at(at_cycle);
+    return dx / $sqrt(dx * dx + mast_y * mast_y);
+  endfunction
+
+  function automatic int distance(input int a, input int b);
+    return (a > b) ? a - b : b - a;
+  endfunction
+
+  task automatic clear_pass_records();
+    pass_frame = 0;
+    ca_frame = -1;
+    for (int f = 0; f < MAX_FRAMES; f++) begin
+      fr_resteers[f] = 0;
+      fr_swaps_now[f] = 0;
+      fr_swaps_boundary[f] = 0;
+      fr_windows[f] = 0;
+      fr_gain[f] = 0.0;
+      fr_in_span[f] = 1'b0;
+    end
+    ref_valid = 1'b0;
+    last_u = 0;
+    last_v = 0;
+    tick_move = 0;
+    judge_left = 0;
+    missed = 0;
+    early = 0;
+    edge_over = 0;
+    span_requests = 0;
+    unsteered = 1'b0;
+    worst_edge_deg = 0.0;
+    worst_gain = 0.0;
+    worst_gain_free = 0.0;
+    worst_gain_busy = 0.0;
+    busy_samples = 0;
+    free_samples = 0;
+    shortest_hold = -1.0;
+  endtask
+
+  // Sample the gain of the active bank toward the true mast direction
+  task automatic sample_gain(input int b);
+    real gain;
+    if (!active_known[b]) begin
+      if (!unsteered) fail("watched beam has no applied bank inside the checked span");
+      unsteered = 1'b1;
+      return;
+    end
+    gain = gain_db(mast_u(cycle), active_dir[b]);
+    if (gain < fr_gain[pass_frame]) fr_gain[pass_frame] = gain;
+    if (gain < worst_gain) worst_gain = gain;
+    if (busy[b]) busy_samples++;
+    else free_samples++;
+    if (busy[b] && gain < worst_gain_busy) worst_gain_busy = gain;
+    if (!busy[b] && gain < worst_gain_free) worst_gain_free = gain;
+  endtask
+
+  // Note how long a bank would keep the mast in its main lobe if held
+  task automatic note_hold(input real u_steer, input longint taken);
+    for (longint at = taken; at < taken + 4 * frame_len; at += GEO_PERIOD) begin
+      if (gain_db(mast_u(at), u_steer) < MAIN_LOBE_DB) begin
+        if (shortest_hold < 0.0 || real'(at - taken) < shortest_hold)
+          shortest_hold = real'(at - taken);
+        return;
+      end
+    end
+  endtask
+
+  // Follow the beam on the watched mast
+  always @(posedge clk) begin
+    if (rst_n && watch_on) begin
+      int b, gu, gv, moved;
+      logic in_span, swap_now;
+      real edge_deg, edge_limit_deg;
+      b  = watch_beam;
+      gu = $signed(geo_u[16*b+:16]);
+      gv = $signed(geo_v[16*b+:16]);
+      in_span = pos_at(cycle) >= watch_x - PASS_SPAN && pos_at(cycle) <= watch_x + PASS_SPAN;
+
+      // Count frames and note closest approach
+      if (frame_boundary && pass_frame < MAX_FRAMES - 1) pass_frame++;
+      if (ca_frame < 0 && pos_at(cycle) >= watch_x) ca_frame = pass_frame;
+      if (in_span) fr_in_span[pass_frame] = 1'b1;
+      if (in_span && (beam_mast[8*b+:8] != PASS_MAST || !beam_mast_valid[b]))
+        fail($sformatf("beam %0d left mast %0d inside the checked span", b, PASS_MAST));
+
+      // Record windows and queued swaps
+      if (treq_valid && treq_ready && treq_beam == b) begin
+        ref_u = gu;
+        ref_v = gv;
+        ref_valid = 1'b1;
+        fr_windows[pass_frame]++;
+      end
+      if (req_valid && req_ready && req_kind == 2'd0 && req_arg0[b]) begin
+        if (req_imm) fr_swaps_now[pass_frame]++;
+        else fr_swaps_boundary[pass_frame]++;
+      end
+
+      // Judge the re-steer rule at every prediction, whose request follows in two cycles
+      if (geo_valid) begin
+        tick_move = distance(gu, last_u) + distance(gv, last_v);
+        last_u = gu;
+        last_v = gv;
+        judge_moved = distance(gu, ref_u) + distance(gv, ref_v);
+        judge_left = 4;
+        judge_eligible = ref_valid;
+        judge_request = 1'b0;
+      end
+      if (judge_left > 0) begin
+        judge_eligible &= shadow[b] == SH_FREE && !busy[b];
+        judge_left--;
+        if (judge_left == 0 && !judge_request && judge_eligible &&
+            judge_moved >= RESTEER_STEP + DIR_TOL) begin
+          missed++;
+          if (missed <= REPORT_MAX)
+            fail($sformatf("no re-steer of beam %0d after moving %0d LSB", b, judge_moved));
+        end
+      end
+
+      // Check each re-steer request against the step
+      if (resteer_req[b]) begin
+        judge_request = 1'b1;
+        moved = distance(gu, ref_u) + distance(gv, ref_v);
+        if (!ref_valid) fail($sformatf("re-steer of beam %0d before a window on its mast", b));
+        else if (moved < RESTEER_STEP - DIR_TOL) begin
+          early++;
+          if (early <= REPORT_MAX)
+            fail($sformatf("re-steer of beam %0d after moving only %0d LSB", b, moved));
+        end
+        // Allow 4 LSB and the move of one prediction, because requests follow predictions
+        if (in_span && ref_valid) begin
+          edge_deg = 360.0 * EDGE_WL * real'(distance(gu, ref_u)) / 16384.0;
+          edge_limit_deg = 360.0 * EDGE_WL * real'(RESTEER_STEP + DIR_TOL + tick_move) / 16384.0;
+          if (edge_deg > worst_edge_deg) worst_edge_deg = edge_deg;
+          if (edge_deg > edge_limit_deg) begin
+            edge_over++;
+            if (edge_over <= REPORT_MAX)
+              $display("[%0t] edge phase moved %0.1f deg between references, limit %0.1f deg",
+                       $time, edge_deg, edge_limit_deg);
+          end
+          span_requests++;
+        end
+        ref_u = gu;
+        ref_v = gv;
+        fr_resteers[pass_frame]++;
+      end
+
+      // Sample the gain regularly and just before every swap
+      swap_now = 1'b0;
+      foreach (queue[i]) begin
+        if (queue[i].ts == longint'(ts_now) + 1 && queue[i].kind == 2'd0 && queue[i].arg0[b])
+          swap_now = 1'b1;
+      end
+      if (in_span && (cycle % GAIN_EVERY == 0 || swap_now)) sample_gain(b);
+      if (in_span && swap_now) note_hold(shadow_dir[b], shadow_taken[b]);
+    end
+  end
+
+  // Drive the train past the watched mast once
+  task automatic run_resteer_pass(input int interval, input logic drop);
+    longint end_cycle;
+    ctrl_auto    = 1'b0;
+    resteer_drop = drop;
+    frame_len    = PASS_FRAME_LEN;
+    speed        = PASS_SPEED;
+    mast_y       = PASS_MAST_Y;
+    mast_spacing = PASS_SPACING;
+    mast_x0      = 0.0;
+    watch_x      = mast_x(PASS_MAST);
+    start_pos    = watch_x - PASS_LEAD;
+    clear_pass_records();
+    $display("[%0t] pass: train interval %0d, re-steers %s", $time, interval,
+             drop ? "dropped by the bench" : "applied");
+    start_bench(32'h2F00_0800 | (RESTEER_STEP << 16) | interval);
+
+    // Watch the beam that serves the mast
+    watch_beam = -1;
+    for (int b = 0; b < N_BEAM; b++)
+      if (beam_mast_valid[b] && beam_mast[8*b+:8] == PASS_MAST) watch_beam = b;
+    if (watch_beam < 0) begin
+      fail($sformatf("no beam on mast %0d after INIT", PASS_MAST));
+      return;
+    end
+    watch_on = 1'b1;
+    $display("[%0t] watching beam %0d on mast %0d at %0.1f m", $time, watch_beam, PASS_MAST,
+             watch_x);
+
+    // Run to the end of the checked span
+    end_cycle = cycle + longint'((watch_x + PASS_SPAN - pos_at(cycle)) / speed * FS) + 1;
+    while (cycle < end_cycle) begin
+      wait_frames(1);
+      $display("[%0t] frame %0d done: position %0.2f m, mast at u %0.3f, %0d re-steers", $time,
+               pass_frame, pos_at(cycle), mast_u(cycle), fr_resteers[pass_frame]);
+    end
+    watch_on = 1'b0;
+
+    // Report the frames of the checked span, numbered from closest approach
+    for (int f = 0; f < MAX_FRAMES; f++) begin
+      if (fr_in_span[f])
+        $display("frame %3d: %2d re-steers, swaps %2d immediate %0d at boundary, %0d windows, %0.2f dB",
+                 f - ca_frame, fr_resteers[f], fr_swaps_now[f], fr_swaps_boundary[f],
+                 fr_windows[f], fr_gain[f]);
+    end
+  endtask
+
+  task automatic test_resteer_pass();
+    int interval;
+    int most;
+    real on_worst;
+    // Train at the reset interval unless told otherwise
+    if (!$value$plusargs("TRAIN_INTERVAL=%d", interval)) interval = 1;
+    cycle_limit = 3 * longint'((PASS_LEAD + PASS_SPAN) / PASS_SPEED * FS);
+
+    // Pass with re-steering
+    run_resteer_pass(interval, 1'b0);
+    most = 0;
+    foreach (fr_resteers[f]) if (fr_in_span[f] && fr_resteers[f] > most) most = fr_resteers[f];
+    on_worst = worst_gain;
+    $display("re-steering: %0d requests in the span, at most %0d in a frame", span_requests, most);
+    $display("re-steering: %0d missed and %0d early against the rule", missed, early);
+    $display("re-steering: edge phase between references at most %0.1f deg, %0d over the step",
+             worst_edge_deg, edge_over);
+    $display("re-steering: worst gain %0.2f dB", worst_gain);
+    if (free_samples > 0)
+      $display("re-steering: worst gain %0.2f dB with no training in flight", worst_gain_free);
+    if (busy_samples > 0)
+      $display("re-steering: worst gain %0.2f dB with a training in flight", worst_gain_busy);
+    if (span_requests == 0) fail("no re-steer inside the checked span");
+    if (edge_over > 0)
+      fail($sformatf("%0d re-steers came after more than the step at the array edge", edge_over));
+    if (worst_gain < MAIN_LOBE_DB)
+      fail($sformatf("gain toward the mast fell to %0.2f dB, outside the main lobe", worst_gain));
+
+    // Train every frame with the bench generator ignoring re-steers
+    run_resteer_pass(1, 1'b1);
+    $display("without re-steering: worst gain %0.2f dB", worst_gain);
+    $display("without re-steering: a held bank loses the mast %0.2f frames after its direction",
+             shortest_hold / real'(frame_len));
+    if (worst_gain >= MAIN_LOBE_DB) fail("without re-steering the mast stays in the main lobe");
+    if (shortest_hold < 0.0 || shortest_hold > real'(frame_len))
+      fail("without re-steering no bank loses the mast within a frame");
+    $display("gain toward the mast: %0.2f dB re-steered, %0.2f dB without re-steering",
+             on_worst, worst_gain);
+  endtask
+
   // Watch requests made while the scheduler should be silent
   always @(posedge clk) begin
     if (rst_n && ctrl_auto && req_valid && !u_dut.active_reg && !u_dut.init_map_due_reg)
@@ -1046,6 +1395,7 @@ module tb_ho #(
       "ho_regs":        test_regs();
       "ho_stale":       test_stale();
       "ho_late_window": test_late_window();
+      "ho_resteer_pass": test_resteer_pass();
       default:          fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors == 0) $display("PASS %s", test_name);
@@ -1054,10 +1404,11 @@ module tb_ho #(
   end
 
   // Stop a run that hangs
-  initial begin
-    #100ms;
-    $error("FAIL %s: time-out", test_name);
-    $finish;
+  always @(posedge clk) begin
+    if (cycle == cycle_limit) begin
+      $error("FAIL %s: time-out", test_name);
+      $finish;
+    end
   end
 
 endmodule
