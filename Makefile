@@ -8,6 +8,8 @@ include tools/tools.mk
 
 RTL_LIST = rtl/lsbf.f
 SIM_LIST = dv/sim.f
+MACRO_LIST = dv/macros/macros.f
+MACROS = $(basename $(notdir $(shell cat $(MACRO_LIST))))
 TB_LIST = dv/tb.f
 
 # Builds checked by lint: default, smallest and largest of the sweep
@@ -68,7 +70,7 @@ test-long:
 	  --sim "$(SIM_RUN)" --rinit "$(SIM_RINIT)" --rtl $(SIM_LIST) --tb $(TB_LIST) $(TESTS)
 
 elab:
-	$(ELAB_RUN) -f $(RTL_LIST)
+	$(ELAB_RUN) -f $(RTL_LIST) -f $(MACRO_LIST)
 	@echo "elab: passed"
 
 synth:

@@ -166,9 +166,12 @@ known issues.
      - high
      - Between trainings the generator re-steers the held weights and
        queues swaps at a rate set by the predicted angular speed.
-     - ``adapt_resteer``, generator testbench ``gen_resteer``, scheduler
-       testbench ``ho_pass``. The beam gain toward a mast passing at 5 m with
-       10 ms frames is not measured yet (known issues).
+     - Scheduler testbench ``ho_resteer_pass``: with one training per mast
+       the gain toward the mast stays within 0.06 dB through closest
+       approach. With a training every frame it fails (known issues), because
+       a training's frame-boundary swap brings weights a frame old and blocks
+       re-steers meanwhile. ``adapt_resteer``, generator testbench
+       ``gen_resteer``.
    * - 19
      - A timestamp load inside the apply lead let an applied command land on
        a sample of the new time base, neither applied at its timestamp nor

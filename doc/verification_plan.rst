@@ -216,22 +216,10 @@ snapshots and loading.
    * - Handover scheduler
      - a train passing four masts, a navigation stall, deferral to the
        limit, a velocity reversal, a refused swap and its discard, a slot
-       conflict, a timestamp load, a control-plane reset in mid-handover
+       conflict, a timestamp load, a control-plane reset in mid-handover, a
+       mast passing 5 m off the track with 10 ms frames and the beam gain
+       toward it through closest approach (time compressed 20 times)
    * - Doppler tracker
      - acquisition from 1 kHz and 1.8 kHz residuals, mast passes with 1 ms
        and 10 ms frames, navigation bias, timestamp load, reset, missed
        detections
-
-Cases not yet covered
----------------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Reason
-   * - 10 ms frames, 97 m/s, mast 5 m off the track, passing closest
-       approach: the beam keeps the mast off its first null between
-       trainings through re-steering swaps
-     - The re-steer and its rate are tested apart, the beam gain through
-       closest approach is not measured yet.
