@@ -8,7 +8,8 @@ SIM_RINIT ?= --two-state=random:{seed} --two-state-module lsbf_top
 SIM_RINIT_UNIT ?= --two-state=random:{seed} --two-state-module MODULE
 
 # Structural checks: latches, loops, undriven and multiply driven nets
-ELAB_RUN = gatesyn lint --top lsbf_top --rules chip --no-latches
+# RAM macros are black boxes, declared by their simulation models
+ELAB_RUN = gatesyn lint --top lsbf_top --rules chip --no-latches $(foreach macro,$(MACROS),--blackbox $(macro))
 
 # Synthesis script and command
 SYNTH_RUN = gatesyn tools/synth.tcl
