@@ -5,6 +5,7 @@ JOBS ?= $(shell nproc)
 BUILD ?= build
 
 include tools/tools.mk
+include dv/vl/verilator.mk
 
 RTL_LIST = rtl/lsbf.f
 SIM_LIST = dv/sim.f

@@ -36,18 +36,29 @@ def read_lists(pattern):
     return tests
 
 
+def config_name(overrides):
+    return "_".join(item.replace("=", "") for item in overrides) or "default"
+
+
 def run_one(test, args):
     tag = f"{test['name']}_s{test['seed']}"
     if test["overrides"]:
-        tag += "_" + "_".join(item.replace("=", "") for item in test["overrides"])
+        tag += "_" + config_name(test["overrides"])
     logdir = os.path.join(args.build, tag)
     os.makedirs(logdir, exist_ok=True)
 
-    command = shlex.split(args.sim) + ["-f", args.rtl, "-f", args.tb, "--top", "tb_lsbf",
-                                       "--seed", str(test["seed"]),
-                                       f"+TEST={test['name']}", f"+LOGDIR={logdir}"]
-    for item in test["overrides"]:
-        command += ["-G", item]
+    # Run the prebuilt bench of the test's area and parameters, or compile and run
+    if args.verilated:
+        area = os.path.splitext(test["list"])[0]
+        command = [os.path.join(args.verilated, area, config_name(test["overrides"]), "Vtb"),
+                   f"+verilator+seed+{test['seed']}", f"+TEST={test['name']}", f"+LOGDIR={logdir}",
+                   f"+verilator+coverage+file+{os.path.join(logdir, 'coverage.dat')}"]
+    else:
+        command = shlex.split(args.sim) + ["-f", args.rtl, "-f", args.tb, "--top", "tb_lsbf",
+                                           "--seed", str(test["seed"]),
+                                           f"+TEST={test['name']}", f"+LOGDIR={logdir}"]
+        for item in test["overrides"]:
+            command += ["-G", item]
     if test["name"].endswith("_rinit"):
         command += shlex.split(args.rinit.replace("{seed}", str(test["seed"])))
 
@@ -60,6 +71,8 @@ def run_one(test, args):
             result["sim"] = sim.returncode
         except subprocess.TimeoutExpired:
             result["sim"] = "timeout"
+        except FileNotFoundError:
+            result["sim"] = "not built"
 
     with open(os.path.join(logdir, "check.log"), "w") as log:
         try:
@@ -81,7 +94,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--build", default="build/tests")
-    parser.add_argument("--sim", required=True)
+    parser.add_argument("--sim", default="")
+    parser.add_argument("--verilated", help="folder of Verilator benches, one per area and parameter set")
     parser.add_argument("--rinit", required=True)
     parser.add_argument("--rtl", default="rtl/lsbf.f")
     parser.add_argument("--tb", default="dv/tb.f")
@@ -89,6 +103,10 @@ def main():
     parser.add_argument("names", nargs="*", help="run only these tests")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
+    if not args.sim and not args.verilated:
+        parser.error("either --sim or --verilated is required")
+    if args.verilated:
+        args.verilated = os.path.abspath(args.verilated)
 
     tests = read_lists(args.lists)
     if args.names:

@@ -303,35 +303,45 @@ module lsbf_combiner_sva #(
     return total;
   endfunction
 
-  for (genvar beam = 0; beam < N_BEAM; beam++) begin : g_beam
-    wire signed [Z_W-1:0] z_re = z_data[beam*2*Z_W+:Z_W];
-    wire signed [Z_W-1:0] z_im = z_data[beam*2*Z_W+Z_W+:Z_W];
-    wire signed [ACC_W-1:0] beam_acc_re = acc_re[beam*ACC_W+:ACC_W];
-    wire signed [ACC_W-1:0] beam_acc_im = acc_im[beam*ACC_W+:ACC_W];
-    longint sum_re;
-    longint sum_im;
-    logic products_known;
+  // Sum every beam outside the generate loop. Verilator 5.052 takes the $past of a
+  // signal declared inside a generate block from block 0 in every block.
+  logic [N_BEAM-1:0][63:0] sum_re;
+  logic [N_BEAM-1:0][63:0] sum_im;
+  logic [N_BEAM-1:0] products_known;
 
-    always_comb begin
-      products_known = !$isunknown(
+  always_comb begin
+    for (int beam = 0; beam < N_BEAM; beam++) begin
+      products_known[beam] = !$isunknown(
           {
             product_re[beam*N_TERM*PRODUCT_W+:N_TERM*PRODUCT_W],
             product_im[beam*N_TERM*PRODUCT_W+:N_TERM*PRODUCT_W]
           }
       );
-      sum_re = beam_sum(product_re, beam);
-      sum_im = beam_sum(product_im, beam);
+      sum_re[beam] = beam_sum(product_re, beam);
+      sum_im[beam] = beam_sum(product_im, beam);
     end
+  end
+
+  // Count ticks from time zero. The tree is never reset, so its output follows the
+  // products only once it has been clocked TREE_DELAY times, known or not.
+  int unsigned tree_ticks = 0;
+
+  always @(posedge clk) begin
+    if (tree_ticks < TREE_DELAY) tree_ticks <= tree_ticks + 1;
+  end
+
+  for (genvar beam = 0; beam < N_BEAM; beam++) begin : g_beam
+    wire signed [Z_W-1:0] z_re = z_data[beam*2*Z_W+:Z_W];
+    wire signed [Z_W-1:0] z_im = z_data[beam*2*Z_W+Z_W+:Z_W];
+    wire signed [ACC_W-1:0] beam_acc_re = acc_re[beam*ACC_W+:ACC_W];
+    wire signed [ACC_W-1:0] beam_acc_im = acc_im[beam*ACC_W+:ACC_W];
 
     // Check the tree sum against the products
     a_tree_sum :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
-        products_known, TREE_DELAY
-    ) |-> longint'(beam_acc_re) == $past(
-        sum_re, TREE_DELAY
-    ) && longint'(beam_acc_im) == $past(
-        sum_im, TREE_DELAY
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tree_ticks >= TREE_DELAY && $past(products_known[beam], TREE_DELAY) |->
+        longint'(beam_acc_re) == $past(sum_re[beam], TREE_DELAY) &&
+        longint'(beam_acc_im) == $past(sum_im[beam], TREE_DELAY))
     else $error("beam %0d accumulator differs from the sum of its products", beam);
 
     a_sat_at_limit :

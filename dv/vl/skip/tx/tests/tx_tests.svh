@@ -1,0 +1,5 @@
+// Transmit tests left out of this build
+
+task automatic run_tx_test(input string name, output bit found);
+  found = 0;
+endtask
