@@ -5,7 +5,6 @@ JOBS ?= $(shell nproc)
 BUILD ?= build
 
 include tools/tools.mk
-include dv/vl/verilator.mk
 
 RTL_LIST = rtl/lsbf.f
 SIM_LIST = dv/sim.f
@@ -97,3 +96,6 @@ formal:
 
 clean:
 	rm -rf $(BUILD)
+
+# Verilator benches and coverage, outside CI
+include dv/vl/verilator.mk
