@@ -61,9 +61,12 @@ module lsbf_coef_bank #(
   localparam N_GROUP = 2 * N_BEAM * 2;
 
   // Count each mux's output register as the last of its A+P-1 select stages
-  localparam COEF_SEL_DEPTH = `LSBF_APPLY_LEAD + `LSBF_POS_COEF - 2;
   localparam SHIFT_SEL_DEPTH = `LSBF_APPLY_LEAD + `LSBF_POS_SHIFT - 2;
-  localparam TX_COEF_SEL_DEPTH = `LSBF_APPLY_LEAD + `LSBF_POS_TX_COEF - 2;
+
+  // Select the coefficients one stage earlier still, because the combiner and
+  // the spreader copy them into a register next to every multiplier
+  localparam COEF_SEL_DEPTH = `LSBF_APPLY_LEAD + `LSBF_POS_COEF - 3;
+  localparam TX_COEF_SEL_DEPTH = `LSBF_APPLY_LEAD + `LSBF_POS_TX_COEF - 3;
 
   // Select the transmit gain one stage early, as the spreader copies it into
   // every element before use

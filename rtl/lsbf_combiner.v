@@ -87,7 +87,12 @@ module lsbf_combiner #(
           localparam TERM = (beam * N_ELEM + elem) * N_TAP + tap;
 
           wire [     CPLX_W-1:0] sample = tap_data[(tap*N_ELEM+elem)*CPLX_W+:CPLX_W];
-          wire [COEF_CPLX_W-1:0] weight = coef[TERM*COEF_CPLX_W+:COEF_CPLX_W];
+          reg  [COEF_CPLX_W-1:0] weight_reg;
+
+          // Copy the coefficient next to its multiplier, one stage after the bank's select
+          always @(posedge clk) begin
+            weight_reg <= coef[TERM*COEF_CPLX_W+:COEF_CPLX_W];
+          end
 
           lsbf_cmul #(
               .A_W   (SAMPLE_W),
@@ -97,8 +102,8 @@ module lsbf_combiner #(
               .clk (clk),
               .a_re(sample[SAMPLE_W-1:0]),
               .a_im(sample[CPLX_W-1:SAMPLE_W]),
-              .b_re(weight[COEF_W-1:0]),
-              .b_im(weight[COEF_CPLX_W-1:COEF_W]),
+              .b_re(weight_reg[COEF_W-1:0]),
+              .b_im(weight_reg[COEF_CPLX_W-1:COEF_W]),
               .p_re(product_re[TERM*PRODUCT_W+:PRODUCT_W]),
               .p_im(product_im[TERM*PRODUCT_W+:PRODUCT_W])
           );

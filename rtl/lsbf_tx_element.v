@@ -84,7 +84,12 @@ module lsbf_tx_element #(
         localparam TERM = beam * N_TAP + tap;
 
         wire [   U_CPLX_W-1:0] sample = u_taps[TERM*U_CPLX_W+:U_CPLX_W];
-        wire [COEF_CPLX_W-1:0] weight = coef[TERM*COEF_CPLX_W+:COEF_CPLX_W];
+        reg  [COEF_CPLX_W-1:0] weight_reg;
+
+        // Copy the coefficient next to its multiplier, one stage after the bank's select
+        always @(posedge clk) begin
+          weight_reg <= coef[TERM*COEF_CPLX_W+:COEF_CPLX_W];
+        end
 
         lsbf_cmul #(
             .A_W   (U_W),
@@ -94,8 +99,8 @@ module lsbf_tx_element #(
             .clk (clk),
             .a_re(sample[U_W-1:0]),
             .a_im(sample[U_CPLX_W-1:U_W]),
-            .b_re(weight[COEF_W-1:0]),
-            .b_im(weight[COEF_CPLX_W-1:COEF_W]),
+            .b_re(weight_reg[COEF_W-1:0]),
+            .b_im(weight_reg[COEF_CPLX_W-1:COEF_W]),
             .p_re(product_re[TERM*PRODUCT_W+:PRODUCT_W]),
             .p_im(product_im[TERM*PRODUCT_W+:PRODUCT_W])
         );

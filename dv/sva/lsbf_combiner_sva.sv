@@ -39,11 +39,11 @@ module lsbf_coef_bank_sva #(
 
   localparam SHIFT_W = `LSBF_SHIFT_W;
   localparam TXG_W = `LSBF_TXG_W;
-  localparam TX_COEF_DELAY = `LSBF_APPLY_LEAD + `LSBF_POS_TX_COEF - 2;
+  localparam TX_COEF_DELAY = `LSBF_APPLY_LEAD + `LSBF_POS_TX_COEF - 3;
   localparam TX_GAIN_DELAY = `LSBF_APPLY_LEAD + `LSBF_POS_TX_GAIN - 3;
   localparam BEAM_W = `LSBF_COEF_CPLX_W * N_ELEM * N_TAP;
   localparam BANK_W = BEAM_W * N_BEAM;
-  localparam COEF_DELAY = `LSBF_APPLY_LEAD + `LSBF_POS_COEF - 2;
+  localparam COEF_DELAY = `LSBF_APPLY_LEAD + `LSBF_POS_COEF - 3;
   localparam SHIFT_DELAY = `LSBF_APPLY_LEAD + `LSBF_POS_SHIFT - 2;
   localparam AGE_MAX = 64;
 
