@@ -145,9 +145,94 @@ Weaknesses
        (about 800,000 cells, mostly 192 element multipliers per lane) are
        each larger than the whole receive path, so layout will go unit by
        unit.
-   * - Synthesis timing before buffering
-     - Unit synthesis meets 400 MHz by the layout estimate but shows misses
-       of 100 ps to 430 ps on the netlist before buffering (coefficient
-       fanout into the combiner and spreader multipliers, the gain product of
-       the spreader, the correlator's element accumulators, the solver's lane
-       multiply). Only place and route will settle which figure holds.
+   * - RAM-sized arrays in registers
+     - The solver keeps ``vec_reg`` of its solves (8,448 bits) and the
+       snapshot buffer of its QR unit (6,144 bits) in registers, outside the
+       RAM wrappers, although they exceed the 4,096 bits above which arrays
+       map to macros.
+   * - Arrays of 68 entries
+     - The solver's 1R1W banks of 68 and 136 entries are flip-flops indexed
+       by a 7-bit address. The structural check warns that a read beyond the
+       last entry gives an unknown value in simulation and any value in the
+       netlist. The solver never reads there, which only the RAM checker
+       guards.
+   * - Deliberate faults not yet caught
+     - ``m31`` (an address width of the 1R1W wrapper's macro path, which no
+       build of the default sizes uses), ``m33`` (the correlator's
+       reciprocal FIFO read pointer counting down), ``m34`` (a snapshot valid
+       pipeline reset to ones) and ``m36`` (a zero-extension width in the
+       solver) survived every test of the quick list. None is analysed or
+       proved equivalent yet.
+   * - Verilator
+     - Every test area builds under Verilator in four to six minutes. Most
+       tests fail there on ``a_free_to_ready`` of the beam state checker,
+       whose ``$past`` of a signal declared in a generate block Verilator
+       5.052 reads from the first block for every block. A 40-line case
+       reproduces it (``make vl-past-repro``). The parameter variants are not
+       built yet, and a merged coverage figure from the passing runs (72.0%
+       of lines, 68.6% of branches) covers only part of the suite. The whole
+       Verilator run needs about 20 minutes on eight cores, so it stays
+       outside CI.
+   * - CI time
+     - The test command takes about 30 to 40 minutes on eight cores, three
+       to four times the ten minutes aimed at, mostly in the top-level tests
+       of the default build.
+   * - Synthesis timing
+     - The full default build (``make synth``, before the coefficient
+       copies) meets 400 MHz by the layout estimate (25 ps) but misses by
+       425.6 ps with ideal clocks and no buffering. Hold is not timed. The
+       coefficient copies beside the multipliers are synthesized only at the
+       smallest build, where the coefficient path is no longer the worst. The
+       figures per unit, from that run:
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Unit
+            - Cells
+            - Worst slack (ps)
+            - Worst path
+          * - correlator
+            - 801,834
+            - -425.6
+            - element scaling shift
+          * - solver
+            - 452,676
+            - -224.6
+            - lane product
+          * - geometry
+            - 50,724
+            - -232.2
+            - navigation input to the age test
+          * - spreader
+            - 776,833
+            - -199.6
+            - transmit rotator multiplier
+          * - generator
+            - 58,431
+            - -181.3
+            - delay product
+          * - rotator
+            - 12,165
+            - -148.9
+            - sample register into the multiplier
+          * - ingest
+            - 60,792
+            - -100.1
+            - gain register into the multiplier
+          * - combiner
+            - 496,873
+            - -72.9
+            - coefficient register into the multiplier
+          * - tracker
+            - 13,115
+            - -35.9
+            - frequency sum
+          * - time base
+            - 2,126
+            - -32.1
+            - frame length into the next boundary
+          * - handover, sequencer, registers, banks
+            - 165,005
+            - met
+            -
