@@ -235,18 +235,36 @@ window port of the same shape. The register block holds the request until
 the unit acknowledges it, so a unit whose RAM is busy with the datapath
 simply acknowledges later.
 
-=================  ====  ========================================================
-Signal             Dir   Meaning (direction seen from the unit)
-=================  ====  ========================================================
-``win_req``        in    request, held until ``win_ack``
-``win_we``         in    write
-``win_addr[15:0]`` in    byte address, bits 1:0 zero
-``win_wdata[31:0]`` in   write data
-``win_wmask[31:0]`` in   byte strobes expanded to bits
-``win_ack``        out   one cycle, never in the first cycle of the request
-``win_rdata[31:0]`` out  read data with ``win_ack``
-``win_err``        out   ``SLVERR`` with ``win_ack``
-=================  ====  ========================================================
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning (direction seen from the unit)
+   * - ``win_req``
+     - in
+     - request, held until ``win_ack``
+   * - ``win_we``
+     - in
+     - write
+   * - ``win_addr[15:0]``
+     - in
+     - byte address, bits 1:0 zero
+   * - ``win_wdata[31:0]``
+     - in
+     - write data
+   * - ``win_wmask[31:0]``
+     - in
+     - byte strobes expanded to bits
+   * - ``win_ack``
+     - out
+     - one cycle, never in the first cycle of the request
+   * - ``win_rdata[31:0]``
+     - out
+     - read data with ``win_ack``
+   * - ``win_err``
+     - out
+     - ``SLVERR`` with ``win_ack``
 
 A write takes effect at the end of its ``win_ack`` cycle, and ``BVALID``
 rises in the next cycle. A register read returns the values of the cycle in
@@ -254,18 +272,30 @@ which ``win_req`` rose, and a RAM read the contents at the read, so
 ``RVALID`` rises two cycles after ``win_ack`` or later. A unit with plain
 registers acknowledges in the second cycle of the request.
 
-========================  ===================================  ====================
-Window                    Addresses                            Unit
-========================  ===================================  ====================
-``adp``                   0x098 to 0x0BC, per-beam 0x1C to     ``lsbf_regs_adapt``
-                          0x3C, per-element 0x24 to 0x3C,
-                          0x3000 to 0x37FF
-``nav``                   0x0C0 to 0x0DC                       ``lsbf_regs_nav``
-``ho``                    0x0E0 to 0x0FC                       ``lsbf_regs_ho``
-``mst``                   0x1000 to 0x1FFF                     ``lsbf_geometry``
-``trn``                   0x2000 to 0x2FFF                     ``lsbf_correlator``
-``snp``                   0x8000 to 0xFFFF                     ``lsbf_correlator``
-========================  ===================================  ====================
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Addresses
+     - Unit
+   * - ``adp``
+     - 0x098 to 0x0BC, per-beam 0x1C to
+     - ``lsbf_regs_adapt`` 0x3C, per-element 0x24 to 0x3C, 0x3000 to 0x37FF
+   * - ``nav``
+     - 0x0C0 to 0x0DC
+     - ``lsbf_regs_nav``
+   * - ``ho``
+     - 0x0E0 to 0x0FC
+     - ``lsbf_regs_ho``
+   * - ``mst``
+     - 0x1000 to 0x1FFF
+     - ``lsbf_geometry``
+   * - ``trn``
+     - 0x2000 to 0x2FFF
+     - ``lsbf_correlator``
+   * - ``snp``
+     - 0x8000 to 0xFFFF
+     - ``lsbf_correlator``
 
 Adaptive loop signals
 ---------------------
@@ -281,91 +311,161 @@ Training requests come from the manual window timer (beams with
 through a multiplexer in the top level that takes the scheduler's request
 when ``CTRL.AUTO`` is set.
 
-=============================  =====  ===============================================
-Signal                         Width  Meaning
-=============================  =====  ===============================================
-``treq_valid``, ``treq_ready``  1, 1   window request handshake
-``treq_beam``                  2      physical beam
-``treq_start``                 64     tag ``T0`` of the first sample of the window
-``treq_slot``                  2      training slot
-``treq_lag_set``, ``treq_lag``  1, 4   load the tracked lag before the window
-``lag_taps``                   18 per beam, element and tap
-                                      Lagrange taps of each beam's current direction,
-                                      Q2.16, index ``(b*N_ELEM+e)*N_TAP+k``
-=============================  =====  ===============================================
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``treq_valid``, ``treq_ready``
+     - 1, 1
+     - window request handshake
+   * - ``treq_beam``
+     - 2
+     - physical beam
+   * - ``treq_start``
+     - 64
+     - tag ``T0`` of the first sample of the window
+   * - ``treq_slot``
+     - 2
+     - training slot
+   * - ``treq_lag_set``, ``treq_lag``
+     - 1, 4
+     - load the tracked lag before the window
+   * - ``lag_taps``
+     - 18 per beam, element and tap
+     - Lagrange taps of each beam's current direction, Q2.16, index
+       ``(b*N_ELEM+e)*N_TAP+k``
 
 The correlator reports each finished first sequence and each finished
 frame. Per-beam results are held in registers until the lane's next window
 overwrites them.
 
-=================================  ==============  ==========================================
-Signal                             Width           Meaning
-=================================  ==============  ==========================================
-``res_valid``, ``res_beam``        1, 2            one cycle: snapshots, ``h`` and energies of
-                                                   the first sequence are complete
-``meas_valid``, ``meas_beam``      1, 2            one cycle: both sequences of the frame done
-``h_flat``                         48 per beam     channel vector mantissas, ``{Q, I}`` 24 bits
-                                   and element     each
-``h_exp``                          8 per beam      shared exponent of ``h``, signed
-``e_ref``                          48 per beam     reference energy of the weak test
-``snap_energy``                    48 per beam     sum of the snapshots' energy
-``theta_ref``                      32 per beam     NCO phase at the reference sample
-``phi_meas1``, ``phi_meas2``       16 per beam     phase of the peak correlation of each
-                                                   sequence, turns times 2^16
-``resid_freq``                     32 per beam     residual frequency, frequency-word units
-``peak_lag``, ``track_lag``        4, 4 per beam   last peak lag and tracked lag
-``peak_detect``                    1 per beam      last peak passed its detection test
-``train_busy``                     1 per beam      result in flight, a new window is skipped
-``ev_train_skip``                  1               one cycle per skipped window
-``ev_slot_conflict``               1               one cycle per refused window
-=================================  ==============  ==========================================
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``res_valid``, ``res_beam``
+     - 1, 2
+     - one cycle: snapshots, ``h`` and energies of the first sequence are
+       complete
+   * - ``meas_valid``, ``meas_beam``
+     - 1, 2
+     - one cycle: both sequences of the frame done
+   * - ``h_flat``
+     - 48 per beam and element
+     - channel vector mantissas, ``{Q, I}`` 24 bits each
+   * - ``h_exp``
+     - 8 per beam
+     - shared exponent of ``h``, signed
+   * - ``e_ref``
+     - 48 per beam
+     - reference energy of the weak test
+   * - ``snap_energy``
+     - 48 per beam
+     - sum of the snapshots' energy
+   * - ``theta_ref``
+     - 32 per beam
+     - NCO phase at the reference sample
+   * - ``phi_meas1``, ``phi_meas2``
+     - 16 per beam
+     - phase of the peak correlation of each sequence, turns times 2^16
+   * - ``resid_freq``
+     - 32 per beam
+     - residual frequency, frequency-word units
+   * - ``peak_lag``, ``track_lag``
+     - 4, 4 per beam
+     - last peak lag and tracked lag
+   * - ``peak_detect``
+     - 1 per beam
+     - last peak passed its detection test
+   * - ``train_busy``
+     - 1 per beam
+     - result in flight, a new window is skipped
+   * - ``ev_train_skip``
+     - 1
+     - one cycle per skipped window
+   * - ``ev_slot_conflict``
+     - 1
+     - one cycle per refused window
 
 The solver reads the snapshot RAM through a read port with priority over the
 register window. Data for a read issued in cycle ``c`` is valid in cycle
 ``c + 2``.
 
-=======================================  =================  ==============================
-Signal                                   Width              Meaning
-=======================================  =================  ==============================
-``snap_rd_en``, ``snap_rd_beam``,        1, 2, 6            read one snapshot row
-``snap_rd_row``
-``snap_rd_data``                         32 per element     the row, ``{Q, I}`` per element
-=======================================  =================  ==============================
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``snap_rd_en``, ``snap_rd_beam``, ``snap_rd_row``
+     - 1, 2, 6
+     - read one snapshot row
+   * - ``snap_rd_data``
+     - 32 per element
+     - the row, ``{Q, I}`` per element
 
 The solver queues ``res_valid`` events per beam and serves up to four beams
 at once on its engines. For each it reports one result.
 
-=================================  ==============  ==========================================
-Signal                             Width           Meaning
-=================================  ==============  ==========================================
-``sol_valid``, ``sol_beam``        1, 2            one cycle: weights of the beam are final
-``sol_fallback``, ``sol_weak``     1, 1            with ``sol_valid``: use the steering
-                                                   vector; the weak test caused it
-``w_flat``                         48 per beam     weight mantissas ``{Q, I}``, 24 bits each
-                                   and element
-``w_exp``                          8 per beam      shared exponent of ``w``, signed
-``ev_weak``, ``ev_fallback``       1, 1            one cycle per event
-=================================  ==============  ==========================================
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``sol_valid``, ``sol_beam``
+     - 1, 2
+     - one cycle: weights of the beam are final
+   * - ``sol_fallback``, ``sol_weak``
+     - 1, 1
+     - with ``sol_valid``: use the steering vector; the weak test caused it
+   * - ``w_flat``
+     - 48 per beam and element
+     - weight mantissas ``{Q, I}``, 24 bits each
+   * - ``w_exp``
+     - 8 per beam
+     - shared exponent of ``w``, signed
+   * - ``ev_weak``, ``ev_fallback``
+     - 1, 1
+     - one cycle per event
 
 The generator writes the shadow bank of a beam whose shadow is free, one
 complex coefficient per cycle, then the receive shift and the transmit gain,
 then marks the shadow ready. While it writes a beam, register writes to that
 beam's shadow are refused.
 
-=================================  ==============  ==========================================
-Signal                             Width           Meaning
-=================================  ==============  ==========================================
-``gen_wr_en``, ``gen_wr_beam``,    1, 2, 5, 3      coefficient write to the shadow of the beam
-``gen_wr_elem``, ``gen_wr_tap``
-``gen_wr_data``                    36              ``{Q, I}``, 18 bits each
-``gen_shift_wr_en``,               1, 5, 13        shift and transmit gain
-``gen_shift_data``, ``gen_txg_data``               ``{TX_MANT, TX_SHIFT}`` of the shadow, with
-                                                   ``gen_wr_beam``
-``gen_ready``                      1 per beam      one cycle: shadow to ready
-``gen_busy``                       1 per beam      writing the beam's shadow
-``resteer_req``                    1 per beam      one cycle: re-steer the held weights
-``ev_weights_ready``               1               one cycle per ready mark
-=================================  ==============  ==========================================
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``gen_wr_en``, ``gen_wr_beam``, ``gen_wr_elem``, ``gen_wr_tap``
+     - 1, 2, 5, 3
+     - coefficient write to the shadow of the beam
+   * - ``gen_wr_data``
+     - 36
+     - ``{Q, I}``, 18 bits each
+   * - ``gen_shift_wr_en``, ``gen_shift_data``, ``gen_txg_data``
+     - 1, 5, 13
+     - shift and transmit gain ``{TX_MANT, TX_SHIFT}`` of the shadow, with
+       ``gen_wr_beam``
+   * - ``gen_ready``
+     - 1 per beam
+     - one cycle: shadow to ready
+   * - ``gen_busy``
+     - 1 per beam
+     - writing the beam's shadow
+   * - ``resteer_req``
+     - 1 per beam
+     - one cycle: re-steer the held weights
+   * - ``ev_weights_ready``
+     - 1
+     - one cycle per ready mark
 
 Navigation signals
 ------------------
@@ -374,25 +474,46 @@ The geometry predictor refreshes every beam's prediction every
 ``LSBF_GEO_PERIOD`` cycles and raises ``geo_valid`` for one cycle after the
 last beam.
 
-=================================  ==============  ==========================================
-Signal                             Width           Meaning
-=================================  ==============  ==========================================
-``beam_mast``, ``beam_mast_valid`` 8, 1 per beam   mast-table index each beam serves, from
-                                                   the scheduler in automatic mode
-``geo_valid``                      1               predictions below are new
-``geo_u``, ``geo_v``               16, 16 per beam direction cosines, Q1.14
-``geo_carrier``                    16 per beam     carrier over reference, Q2.14
-``geo_slot``                       2 per beam      training slot of the mast
-``geo_range``                      32 per beam     range in 2^-10 m
-``geo_delay``                      32 per beam     range over c in samples, 8 fraction bits
-``geo_doppler``, ``geo_rate``      32, 32 per beam Doppler and Doppler rate in NCO frequency
-                                                   and rate units
-``geo_pos``, ``geo_vel``           32, 32          predicted position and velocity, record
-                                                   units
-``geo_mast_cur``                   8               index of the next mast ahead
-``geo_stale``, ``geo_alarm``       1, 1            navigation older than ``COAST_AGE``,
-                                                   ``MAX_AGE``
-=================================  ==============  ==========================================
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``beam_mast``, ``beam_mast_valid``
+     - 8, 1 per beam
+     - mast-table index each beam serves, from the scheduler in automatic
+       mode
+   * - ``geo_valid``
+     - 1
+     - predictions below are new
+   * - ``geo_u``, ``geo_v``
+     - 16, 16 per beam
+     - direction cosines, Q1.14
+   * - ``geo_carrier``
+     - 16 per beam
+     - carrier over reference, Q2.14
+   * - ``geo_slot``
+     - 2 per beam
+     - training slot of the mast
+   * - ``geo_range``
+     - 32 per beam
+     - range in 2^-10 m
+   * - ``geo_delay``
+     - 32 per beam
+     - range over c in samples, 8 fraction bits
+   * - ``geo_doppler``, ``geo_rate``
+     - 32, 32 per beam
+     - Doppler and Doppler rate in NCO frequency and rate units
+   * - ``geo_pos``, ``geo_vel``
+     - 32, 32
+     - predicted position and velocity, record units
+   * - ``geo_mast_cur``
+     - 8
+     - index of the next mast ahead
+   * - ``geo_stale``, ``geo_alarm``
+     - 1, 1
+     - navigation older than ``COAST_AGE``, ``MAX_AGE``
 
 The handover scheduler uses sequencer port 1, the training request of
 automatic mode, ``resteer_req`` of automatic beams and ``ho_discard`` of the
