@@ -160,9 +160,12 @@ Weaknesses
      - ``m31`` (an address width of the 1R1W wrapper's macro path, which no
        build of the default sizes uses), ``m33`` (the correlator's
        reciprocal FIFO read pointer counting down), ``m34`` (a snapshot valid
-       pipeline reset to ones) and ``m36`` (a zero-extension width in the
-       solver) survived every test of the quick list. None is analysed or
-       proved equivalent yet.
+       pipeline reset to ones), ``m36`` (a zero-extension width in the
+       solver), ``m44`` (the scheduler's window start subtracting its
+       shift), ``m45`` (a sign extension of the tracker's product) and
+       ``m46`` (a partial product of the tracker's multiplier subtracted)
+       survived every test of the quick list. None is analysed or proved
+       equivalent yet.
    * - Verilator
      - Every test area builds under Verilator in four to six minutes. Most
        tests fail there on ``a_free_to_ready`` of the beam state checker,
@@ -174,9 +177,10 @@ Weaknesses
        Verilator run needs about 20 minutes on eight cores, so it stays
        outside CI.
    * - CI time
-     - The test command takes about 30 to 40 minutes on eight cores, three
-       to four times the ten minutes aimed at, mostly in the top-level tests
-       of the default build.
+     - The test command took 24 minutes on eight cores in a clean clone,
+       more than twice the ten minutes aimed at, mostly in the unit
+       testbenches, which run their cases one after another, and in the
+       recheck of 39 caught deliberate faults.
    * - Synthesis timing
      - The full default build (``make synth``, before the coefficient
        copies) meets 400 MHz by the layout estimate (25 ps) but misses by
