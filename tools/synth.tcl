@@ -77,10 +77,11 @@ read_rtl {*}$read_args {*}$sources
 # report_memories names it
 set_memory_limit 65536
 
-# Keep the top-level units apart so that each is counted
+# Keep the top-level units apart so that each is counted, or take a single unit whole
+if {$top ne "lsbf_top"} { set units {} }
 set unit_modules {}
 foreach {instance module} $units { lappend unit_modules $module }
-set_keep_hierarchy $unit_modules
+if {[llength $unit_modules] > 0} { set_keep_hierarchy $unit_modules }
 
 # Build against the constraints
 read_sdc $sdc_file
@@ -120,7 +121,7 @@ foreach pin $endpoints {
 set unit_pins(top) $other_pins
 
 # Report setup slack per unit, by endpoint
-dict set units top lsbf_top
+dict set units top $top
 foreach {instance module} $units {
     set pins $unit_pins($instance)
     set worst none
