@@ -18,7 +18,7 @@ LINT_small = -GN_ELEM=4 -GN_BEAM=1 -GN_TAP=1 -GN_MAST=16
 LINT_large = -GN_ELEM=32 -GN_BEAM=4 -GN_TAP=5 -GN_MAST=256
 LINT_BUILDS = default small large
 
-.PHONY: all lint test test-long elab synth model-test units sinr sinr-full mutants clean mutants-ci formal \
+.PHONY: all lint test test-long elab synth synth-unit model-test units sinr sinr-full mutants clean mutants-ci formal \
 	$(addprefix lint-,$(LINT_BUILDS))
 
 all: lint test elab
@@ -77,6 +77,14 @@ synth:
 	mkdir -p $(BUILD)/synth
 	$(SYNTH_RUN) lsbf_top $(RTL_LIST) syn/lsbf_synth.sdc $(BUILD)/synth 2>&1 | tee $(BUILD)/synth/synth.log
 	$(SYNTH_SUMMARY) $(BUILD)/synth/synth.log
+
+# One unit on its own at its default parameters, for example UNIT=lsbf_correlator
+UNIT ?= lsbf_timebase
+
+synth-unit:
+	mkdir -p $(BUILD)/synth-$(UNIT)
+	$(SYNTH_RUN) $(UNIT) $(RTL_LIST) syn/lsbf_unit.sdc $(BUILD)/synth-$(UNIT) 2>&1 | tee $(BUILD)/synth-$(UNIT)/synth.log
+	$(SYNTH_SUMMARY) $(BUILD)/synth-$(UNIT)/synth.log
 
 # Quick tests tried in order on each deliberate fault until one fails
 MUTANT_TESTS ?= rx_latency rx_swap_timed ctl_timed ctl_shadow ctl_regs ctl_rst_rx rx_skew rx_interferer rx_random ctl_tsload ctl_same_ts rx_sweep adapt_train tx_random nav_mast_pass adapt_regs nav_handover adapt_resteer adapt_skip adapt_slots tx_timed nav_records

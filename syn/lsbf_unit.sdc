@@ -1,0 +1,16 @@
+# Landshut-BF constraints for a unit synthesized on its own
+
+set clk_period 2500
+set port_delay 250
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Unit ports are driven and loaded by registers of neighbouring units
+set unit_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay -clock clk -max $port_delay $unit_inputs
+set_input_delay -clock clk -min 0 $unit_inputs
+set_output_delay -clock clk -max $port_delay [all_outputs]
+set_output_delay -clock clk -min 0 [all_outputs]
+
+# The reset net has no buffer tree until placement
+set_false_path -from [get_ports rst_n]
