@@ -6,7 +6,10 @@ set port_delay 250
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # Unit ports are driven and loaded by registers of neighbouring units
-set unit_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n}]]
+set unit_inputs {}
+foreach port [all_inputs] {
+    if {[lsearch -exact {clk rst_n} [get_full_name $port]] < 0} { lappend unit_inputs $port }
+}
 set_input_delay -clock clk -max $port_delay $unit_inputs
 set_input_delay -clock clk -min 0 $unit_inputs
 set_output_delay -clock clk -max $port_delay [all_outputs]
