@@ -165,12 +165,13 @@ known issues.
        beam's first null within one 10 ms frame.
      - high
      - Between trainings the generator re-steers the held weights and
-       queues swaps at a rate set by the predicted angular speed.
-     - Scheduler testbench ``ho_resteer_pass``: with one training per mast
-       the gain toward the mast stays within 0.06 dB through closest
-       approach. With a training every frame it fails (known issues), because
-       a training's frame-boundary swap brings weights a frame old and blocks
-       re-steers meanwhile. ``adapt_resteer``, generator testbench
+       queues swaps at a rate set by the predicted angular speed. A training
+       result is swapped as soon as it is ready, and re-steering continues
+       from its direction.
+     - Scheduler testbench ``ho_resteer_pass`` with a training every frame
+       and with one training per mast: the gain toward the mast stays within
+       0.06 dB through closest approach, and falls to -101.8 dB when
+       re-steers are dropped. ``adapt_resteer``, generator testbench
        ``gen_resteer``.
    * - 19
      - A timestamp load inside the apply lead let an applied command land on

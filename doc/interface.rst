@@ -2785,18 +2785,25 @@ Swaps
 ~~~~~
 
 When a beam's shadow becomes ready, the scheduler queues one swap for that
-beam through the sequencer:
+beam through the sequencer. The swap is an immediate command
+(``T = now + D_MIN``), so new weights take effect as soon as the sequencer
+allows, whether they come from a training, from a re-steer or from you
+through ``SHADOW_CTRL``.
 
-- a training result (``train_busy`` set when the shadow is ready) is
-  swapped at the first frame boundary ``B`` with ``B >= now + 32``, that is
-  ``FRAME_NEXT`` or ``FRAME_NEXT + FRAME_LEN``;
-- a re-steer result (``train_busy`` clear) is swapped at once (immediate
-  command, ``T = now + D_MIN``).
+One case is timed instead, so that a handover and new weights switch
+together. While a handover is queued for boundary ``B`` (``HO_STATUS``
+bit 28), a swap is given the timestamp ``B`` of the handover's map command
+when ``B >= now + 32`` in the cycle the scheduler forms the request. The
+map and the swap then switch on the same sample. A handover is decided at
+most 2,048 samples before its boundary, so such a swap waits at most that
+long. A shadow that you mark ready while a handover is queued is therefore
+swapped on the handover's sample.
 
-With ``FRAME_LEN`` at 0 every swap is immediate. A swap that the sequencer
-refuses is followed by a discard of the ready shadow, so the generator can
-write the next result. A swap cancelled by a timestamp load leaves the
-shadow ready, and the scheduler queues it again against the new time base.
+A swap that the sequencer refuses is followed by a discard of the ready
+shadow, so the generator can write the next result. A timestamp load
+cancels the queued swaps together with the queued handover. The shadows
+stay ready, and the scheduler queues their swaps again by the same rule
+against the new time base.
 
 A beam remembers whether a swap of its shadow has landed (the shadow entered
 guard) since its mast was assigned. A spare that has had such a swap is
@@ -2810,21 +2817,32 @@ Re-steering
 Between trainings, the coefficient generator re-steers a beam's held
 weights on request. At every ``geo_valid`` the scheduler requests a
 re-steer for each beam that has had a window on its present mast, whose
-shadow is free and whose ``train_busy`` is clear, when
+shadow is free, whose ``train_busy`` is clear and for which no window
+request is waiting, when
 
 .. code-block:: text
 
    |geo_u[b] - u_ref[b]| + |geo_v[b] - v_ref[b]| >= RESTEER_STEP
 
-``u_ref`` and ``v_ref`` are the predicted direction when the beam's last
-window was requested or its last re-steer was requested, whichever came
-later. The request follows the ``geo_valid`` by two cycles.
+``u_ref`` and ``v_ref`` are the predicted direction at the latest of these
+events of the beam: its last window request, the cycle its last training
+result became ready (the shadow entered ready while ``train_busy`` was set),
+and its last re-steer request. Re-steering therefore continues from the
+direction of the new weights once the training's swap has landed and
+``train_busy`` has cleared. The request follows the ``geo_valid`` by two
+cycles.
+
 ``RESTEER_STEP`` is in Q1.14 direction-cosine units. For a phase step
 ``dphi`` (in turns) at the element farthest from the array's phase centre,
 ``d`` wavelengths away, set ``RESTEER_STEP = round(dphi / d * 2^14)``. The
 step then sets the re-steering rate in proportion to the angular speed.
 A 16-element line at half-wavelength spacing (``d = 3.75``) with a step of
 1/36 turn (10 degrees) gives 121.
+
+A ``RESTEER_STEP`` of 0 turns re-steering off. No re-steer is requested,
+and a beam's weights then change only with its trainings. A nonzero value
+written later applies from the next ``geo_valid``, measured from the
+reference of the beam's last window, result or re-steer.
 
 Handover
 ~~~~~~~~
@@ -2861,8 +2879,9 @@ spare on the mast after the farthest spare (``m + 2`` with three beams,
 accepts the command, the handover is queued. In the cycle where ``now`` is
 ``B`` the scheduler switches the roles, so the new roles, masts and
 ``HO_STATUS`` show from the next cycle, when ``HO_DONE`` pulses and the
-deferral count clears. A swap of the new AHEAD beam with the same timestamp
-switches on the same sample as the map.
+deferral count clears. Every shadow that becomes ready while the handover is queued, and at
+least 32 samples before ``B``, is swapped with timestamp ``B`` (see
+Swaps), so it switches on the same sample as the map.
 
 When ``past`` holds but there is no ready next spare, or the sequencer
 refuses the map command, the handover is deferred to the next boundary:
@@ -3039,6 +3058,10 @@ allow for the following:
   bound of a rounding step;
 - a re-steer one prediction earlier or later when the moved distance lies
   within 4 LSB of ``RESTEER_STEP``.
+- a shadow that becomes ready within a few samples of 32 before a queued
+  handover's boundary may be swapped at once or at the boundary, because
+  the scheduler forms its request a cycle or more after the shadow becomes
+  ready.
 
 Doppler tracker
 ---------------

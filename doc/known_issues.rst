@@ -28,18 +28,6 @@ Failing tests kept in the suite
      - 112 Hz rms against the 50 Hz target. With frames of 10 ms the loop
        needs the navigation within about 0.1 m near a mast (0.1 m gave
        30 Hz rms). At 1 ms frames the same bias gives 1.6 Hz rms.
-   * - ``ho_resteer_pass`` at the reset ``TRAIN_INTERVAL`` of 1 (scheduler
-       testbench)
-     - A mast passing 5 m off the track at 350 km/h with 10 ms frames leaves
-       the main lobe (worst gain -97 dB) when every frame trains. A training
-       blocks re-steers from its window to its swap at the next frame
-       boundary, and that swap brings weights a frame old, so any training
-       within about six frames of closest approach puts the mast outside the
-       main lobe. With one training per mast (``TRAIN_INTERVAL`` 255) the
-       same pass holds the gain within 0.06 dB through 385 re-steers. The
-       fix of design-review finding 18 therefore holds between trainings
-       only. Swapping a training result as soon as it is ready, then
-       re-steering it, would close the gap.
    * - ``low_load`` at ``N_ELEM`` 32 (solver testbench)
      - At ``LOAD`` of 2^-12 with three 31 dB interferers the weight error
        reaches 2^-9.7 against the 2^-10 bound. The specification states
@@ -59,7 +47,7 @@ Targets with little margin
        share at N=32.
    * - Residual frequency error in the default build
      - Measured only in a reduced build with an exact mast table
-       (``nav_mast_pass``, 0.55 Hz rms). The default-build run over 5 ms is
+       (``nav_mast_pass``, 3.24 Hz rms). The default-build run over 5 ms is
        in ``make test-long`` and has not been run.
 
 Checks not run yet
@@ -124,9 +112,6 @@ Weaknesses
        position and the train must run forward. The table has no reset, so
        every entry a beam or the index can name must be written first. The
        same holds for training slots.
-   * - Re-steer step 0
-     - The specification does not say what a re-steer step of 0 means. By
-       its formula it requests a re-steer at every prediction.
    * - Generator run stopped by software
      - Marking a shadow ready in ``SHADOW_CTRL`` while the generator writes
        it stops the run and leaves mixed coefficients in that shadow.

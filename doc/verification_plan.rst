@@ -218,7 +218,10 @@ snapshots and loading.
        limit, a velocity reversal, a refused swap and its discard, a slot
        conflict, a timestamp load, a control-plane reset in mid-handover, a
        mast passing 5 m off the track with 10 ms frames and the beam gain
-       toward it through closest approach (time compressed 20 times)
+       toward it through closest approach (time compressed 20 times), swaps
+       of shadows that become ready while a handover is queued switching on
+       its sample, re-steering turned off by a step of 0, window starts
+       checked exactly, including a carry into the upper timestamp word
    * - Doppler tracker
      - acquisition from 1 kHz and 1.8 kHz residuals, mast passes with 1 ms
        and 10 ms frames, navigation bias, timestamp load, reset, missed

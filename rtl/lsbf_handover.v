@@ -193,15 +193,11 @@ module lsbf_handover #(
   // The count restarts from FRAME_LEN at every boundary. A load lands D_LOAD
   // cycles after its boundary, which the restart value takes into account.
   localparam LEN_W = `LSBF_FRAME_LEN_W;
-  localparam HALF_W = TS_W / 2;
   localparam [LEN_W-1:0] AFTER_BOUNDARY = 2;
   localparam [LEN_W-1:0] AFTER_LOAD = `LSBF_D_LOAD + 1;
 
-  reg [ LEN_W-1:0] to_next_reg;
-  reg [       2:0] moved_reg;
-  reg [  HALF_W:0] after_low_reg;
-  reg [HALF_W-1:0] after_high_reg;
-  reg [  TS_W-1:0] frame_after_reg;
+  reg [LEN_W-1:0] to_next_reg;
+  reg [      2:0] moved_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -219,14 +215,7 @@ module lsbf_handover #(
     end
   end
 
-  // Add FRAME_LEN to the next boundary in two halves
-  always @(posedge clk) begin
-    after_low_reg   <= {1'b0, frame_next[HALF_W-1:0]} + {1'b0, cfg_frame_len};
-    after_high_reg  <= frame_next[TS_W-1:HALF_W];
-    frame_after_reg <= {after_high_reg + after_low_reg[HALF_W], after_low_reg[HALF_W-1:0]};
-  end
-
-  // Judge nothing while the count or the sum is stale
+  // Judge nothing in the cycles after a boundary or a load
   wire boundary_moving = frame_boundary || load_done || (moved_reg != 3'b000);
   wire len_zero = cfg_frame_len == {LEN_W{1'b0}};
   wire [LEN_W-1:0] to_next = to_next_reg;
@@ -435,10 +424,13 @@ module lsbf_handover #(
     end
   end
 
+  // Swap at once, except while a handover is queued and its boundary is still
+  // SWAP_LEAD away. The swap then takes the handover's timestamp, so the new
+  // roles and weights switch on one sample. That boundary is the next one, the
+  // one the count reaches, so no 64-bit compare is needed.
   wire [BW-1:0] swap_beam = beam_first(swap_wanted);
   wire next_near = to_next[LEN_W-1] || (to_next < SWAP_LEAD[LEN_W-1:0]);
-  wire [TS_W-1:0] swap_boundary = next_near ? frame_after_reg : frame_next;
-  wire swap_imm = !pick(train_busy, swap_beam) || cfg_frame_len == {`LSBF_FRAME_LEN_W{1'b0}};
+  wire swap_imm = !commit_pending_reg || next_near;
 
   // Post one command at a time on the handover port
   wire rq_free = rq_state_reg == RQ_IDLE && !load_pending && !boundary_moving;
@@ -492,7 +484,7 @@ module lsbf_handover #(
       rq_ts_reg   <= decide_ts_reg;
       rq_arg0_reg <= commit_map_reg;
     end else if (rq_swap) begin
-      rq_ts_reg   <= swap_boundary;
+      rq_ts_reg   <= decide_ts_reg;
       rq_arg0_reg <= {{(DW - 1) {1'b0}}, 1'b1} << swap_beam;
     end
   end
@@ -626,12 +618,35 @@ module lsbf_handover #(
   always @* begin
     for (b = 0; b < N_BEAM; b = b + 1) begin
       resteer_now[b] = geo_seen_reg && active_reg && role_mast_valid[b] && windowed_reg[b] &&
-          !assigned[b] && !train_busy[b] && shadow_state[b*SW+:SW] == `LSBF_SHADOW_FREE &&
+          !assigned[b] && !train_busy[b] && !(treq_valid && treq_beam == b[BW-1:0]) &&
+          shadow_state[b*SW+:SW] == `LSBF_SHADOW_FREE &&
           cfg_resteer_step != {`LSBF_HO_STEP_W{1'b0}} &&
           step_moved_reg[b*(UW+2)+:UW+2] >= {{(UW + 2 - `LSBF_HO_STEP_W) {1'b0}}, cfg_resteer_step};
     end
   end
 
+  // Spot a training result as its shadow becomes ready
+  reg [N_BEAM-1:0] ready_seen_reg;
+  reg [N_BEAM-1:0] trained_ready;
+
+  always @* begin
+    for (b = 0; b < N_BEAM; b = b + 1) begin
+      trained_ready[b] = shadow_state[b*SW+:SW] == `LSBF_SHADOW_READY && !ready_seen_reg[b] &&
+          train_busy[b];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_seen_reg <= {N_BEAM{1'b0}};
+    end else begin
+      for (b = 0; b < N_BEAM; b = b + 1) begin
+        ready_seen_reg[b] <= shadow_state[b*SW+:SW] == `LSBF_SHADOW_READY;
+      end
+    end
+  end
+
+  // Restart the step from the direction of the newest window, result or re-steer
   always @(posedge clk) begin
     if (clear) begin
       u_ref_reg   <= {(UW * N_BEAM) {1'b0}};
@@ -640,7 +655,7 @@ module lsbf_handover #(
     end else begin
       resteer_reg <= resteer_now;
       for (b = 0; b < N_BEAM; b = b + 1) begin
-        if (resteer_now[b] || (treq_take && treq_beam == b[BW-1:0])) begin
+        if (resteer_now[b] || trained_ready[b] || (treq_take && treq_beam == b[BW-1:0])) begin
           u_ref_reg[b*UW+:UW] <= geo_u[b*UW+:UW];
           v_ref_reg[b*UW+:UW] <= geo_v[b*UW+:UW];
         end

@@ -141,6 +141,7 @@ module tb_ho #(
   );
 
   // Scheduler
+  logic [32*N_BEAM-1:0] train_offsets;
   logic geo_valid = 1'b0;
   logic [16*N_BEAM-1:0] geo_u = '0;
   logic [16*N_BEAM-1:0] geo_v = '0;
@@ -193,7 +194,7 @@ module tb_ho #(
       .cfg_resteer_step   (cfg_resteer_step),
       .cfg_margin         (cfg_margin),
       .cfg_frame_len      (frame_len),
-      .cfg_train_offset   ({N_BEAM{train_offset}}),
+      .cfg_train_offset   (train_offsets),
       .ts_now             (ts_now),
       .load_pending       (load_pending),
       .load_done          (load_done),
@@ -362,6 +363,12 @@ module tb_ho #(
   longint block_from[N_BEAM];
   longint window_at[N_BEAM];
   logic [31:0] train_offset = 32'(TRAIN_OFFSET);
+  logic [31:0] offset_step = 32'd0;
+  int train_lat = TRAIN_LAT;
+  logic [N_BEAM-1:0] window_seen = '0;
+  int window_tol = 1;
+  int windows_checked = 0;
+  int windows_carried = 0;
   int refuse_swaps = 0;
   int refuse_maps = 0;
   logic [31:0] map_applied = 32'h0;
@@ -371,6 +378,14 @@ module tb_ho #(
   int windows[N_BEAM];
   int discards[N_BEAM];
   int resteers[N_BEAM];
+  int train_swaps_now = 0;
+  int resteer_swaps_held = 0;
+  int marked_swaps_held = 0;
+  logic [N_BEAM-1:0] soft_ready = '0;
+  logic [N_BEAM-1:0] soft_marked = '0;
+  int ahead_swapped_on_map = 0;
+  logic [1:0] map_ahead;
+  int train_swaps_held = 0;
   logic pend_rsp = 1'b0;
   logic pend_refused = 1'b0;
 
@@ -389,6 +404,11 @@ module tb_ho #(
   endfunction
 
   assign req_ready = rst_n && !ctl_rst;
+
+  // Offset of beam b is train_offset + b * offset_step
+  always_comb begin
+    for (int b = 0; b < N_BEAM; b++) train_offsets[32*b+:32] = train_offset + 32'(b) * offset_step;
+  end
 
   logic [N_BEAM-1:0] busy_q = '0;
 
@@ -448,15 +468,7 @@ module tb_ho #(
         if (load_pending) fail("request during a pending timestamp load");
         if (req_kind == 2'd0 && shadow[req_beam] != SH_READY)
           fail($sformatf("swap of beam %0d whose shadow is %0d", req_beam, shadow[req_beam]));
-        // The scheduler forms a request a cycle before the judgement
-        if (req_kind == 2'd0 && req_imm == busy_q[req_beam])
-          fail($sformatf(
-               "swap of beam %0d: immediate %b, train_busy %b", req_beam, req_imm, busy_q[req_beam]
-               ));
-        if (req_kind == 2'd0 && !req_imm && ((longint'(req_ts) - longint'(frame_last)) % frame_len != 0 ||
-            longint'(req_ts) > longint'(ts_now) + 32 + frame_len))
-          fail($sformatf(
-               "training swap of beam %0d at %0d, not the first boundary", req_beam, req_ts));
+        if (req_kind == 2'd0) check_swap_timing(req_beam, req_imm, longint'(req_ts));
         if (req_kind == 2'd0 && refuse_swaps > 0) refuse_swaps--;
         if (req_kind == 2'd2 && refuse_maps > 0) refuse_maps--;
         rsp_valid <= 1'b1;
@@ -483,6 +495,16 @@ module tb_ho #(
           if (queue[i].ts == longint'(ts_now) && queue[i].kind == 2'd0) swap_now = 1'b1;
         end
         if (map_now && swap_now) same_sample++;
+        if (map_now) begin
+          foreach (queue[i]) begin
+            if (queue[i].ts == longint'(ts_now) && queue[i].kind == 2'd2)
+              map_ahead = queue[i].arg0[1:0];
+          end
+          foreach (queue[i]) begin
+            if (queue[i].ts == longint'(ts_now) && queue[i].kind == 2'd0 && queue[i].arg0[map_ahead])
+              ahead_swapped_on_map++;
+          end
+        end
       end
       for (int i = queue.size() - 1; i >= 0; i--) begin
         if (queue[i].ts == longint'(ts_now)) begin
@@ -537,10 +559,25 @@ module tb_ho #(
         end
       end
 
-      // Train: busy from the window to the swap, result after TRAIN_LAT
+      // Mark a free shadow ready, as software would
+      for (int b = 0; b < N_BEAM; b++) begin
+        if (soft_ready[b]) begin
+          if (shadow[b] == SH_FREE) begin
+            shadow[b] <= SH_READY;
+            shadow_dir[b] <= geo_dir(b);
+            shadow_taken[b] <= cycle;
+            soft_marked[b] = 1'b1;
+          end else begin
+            fail($sformatf("beam %0d not free when marked ready", b));
+          end
+          soft_ready[b] = 1'b0;
+        end
+      end
+
+      // Train: busy from the window to the swap, result after train_lat
       if (treq_valid && treq_ready) begin
         busy[treq_beam] <= 1'b1;
-        result_at[treq_beam] <= int'(cycle) + TRAIN_LAT;
+        result_at[treq_beam] <= int'(cycle) + train_lat;
         window_at[treq_beam] <= cycle;
         windows[treq_beam] <= windows[treq_beam] + 1;
         check_window();
@@ -558,7 +595,7 @@ module tb_ho #(
           resteers[b] <= resteers[b] + 1;
           if (shadow[b] != SH_FREE || busy[b]) fail($sformatf("re-steer of busy beam %0d", b));
           if (!resteer_drop) begin
-            resteer_at[b]  <= int'(cycle) + RESTEER_LAT;
+            resteer_at[b] <= int'(cycle) + RESTEER_LAT;
             resteer_dir[b] <= geo_dir(b);
             resteer_taken[b] <= cycle;
           end
@@ -586,6 +623,35 @@ module tb_ho #(
     end
   end
 
+  // Check a swap against the rule: while a handover is queued for B and B is
+  // at least 32 ahead, a swap waits for B, otherwise it is immediate. The
+  // scheduler forms a request a cycle before the judgement, so a boundary 30
+  // to 33 cycles ahead may go either way.
+  task automatic check_swap_timing(input logic [1:0] beam, input logic imm, input longint ts);
+    longint handover_ts;
+    longint ahead;
+    handover_ts = -1;
+    foreach (queue[i]) begin
+      if (queue[i].kind == 2'd2 && queue[i].ts > longint'(ts_now)) handover_ts = queue[i].ts;
+    end
+    ahead = handover_ts - longint'(ts_now);
+    if ((handover_ts < 0 || ahead < 30) && !imm)
+      fail(
+          $sformatf(
+          "swap of beam %0d timed for %0d, expected immediate (handover %0d)", beam, ts, handover_ts
+          ));
+    if (handover_ts >= 0 && ahead > 33 && imm)
+      fail($sformatf("swap of beam %0d immediate with a handover queued for %0d", beam, handover_ts
+           ));
+    if (!imm && ts != handover_ts)
+      fail($sformatf("swap of beam %0d timed for %0d, handover at %0d", beam, ts, handover_ts));
+    if (busy_q[beam] && imm) train_swaps_now++;
+    if (busy_q[beam] && !imm) train_swaps_held++;
+    if (!busy_q[beam] && !imm) resteer_swaps_held++;
+    if (soft_marked[beam] && !imm) marked_swaps_held++;
+    soft_marked[beam] = 1'b0;
+  endtask
+
   // Check that a map is a permutation with the scheduler's enables
   task automatic check_map(input logic [31:0] word);
     logic [3:0] seen;
@@ -604,8 +670,12 @@ module tb_ho #(
     longint expect_start;
     int b;
     b = treq_beam;
-    expect_start = longint'(frame_last) + train_offset + ((geo_delay[32*b+:32] + 128) >> 8) - 8;
-    if (longint'(treq_start) < expect_start - 1 || longint'(treq_start) > expect_start + 1)
+    expect_start = longint'(frame_last) + train_offsets[32*b+:32] +
+        ((geo_delay[32*b+:32] + 128) >> 8) - 8;
+    windows_checked++;
+    if ((expect_start >> 32) != (longint'(frame_last) >> 32)) windows_carried++;
+    if (longint'(treq_start) < expect_start - window_tol ||
+        longint'(treq_start) > expect_start + window_tol)
       fail($sformatf("window of beam %0d at %0d, expected %0d", b, treq_start, expect_start));
     if (longint'(treq_start) < longint'(ts_now) + 32) fail("window requested too late");
     if (treq_slot != geo_slot[2*b+:2]) fail("window slot differs from the mast's");
@@ -635,7 +705,6 @@ module tb_ho #(
   end
 
   // Forget the windows of a beam whose mast changes
-  logic [  N_BEAM-1:0] window_seen = '0;
   logic [8*N_BEAM-1:0] mast_seen = '0;
   logic [  N_BEAM-1:0] mast_valid_seen = '0;
 
@@ -774,6 +843,10 @@ module tb_ho #(
   // Frames per mast at the bench speed
   localparam int FRAMES_PER_MAST = int'(MAST_SPACING / (SPEED * FRAME_LEN / FS)) + 1;
 
+  // Result latency that makes a result ready about 800 samples before the next
+  // boundary, after the handover decision and inside its lead
+  localparam int HOLD_LAT = FRAME_LEN - 800;
+
   // ------------------------------------------------------------------
   // Scenarios
 
@@ -797,6 +870,8 @@ module tb_ho #(
   task automatic test_stall();
     int done_before;
     logic [31:0] status;
+    // Land results inside the lead of a queued handover, so some swaps share its sample
+    train_lat = HOLD_LAT;
     start_bench(32'h2F80_0801);
     // A handover queued before the stall still executes
     wait (done_count == 1);
@@ -843,7 +918,9 @@ module tb_ho #(
     reg_read(ADDR_HO_STATUS, status);
     if (status[15:8] != 8'd0) fail("deferral count not cleared by the handover");
     if (!status[6]) fail("DEFER_ALARM cleared before INIT");
-    expect_count("deferrals", defer_count, 7, 100);
+    // Four up to the alarm and two while withheld. The result released at the
+    // third boundary swaps at once, so the next decision commits.
+    expect_count("deferrals", defer_count, 6, 6);
   endtask
 
   task automatic test_vel();
@@ -1056,6 +1133,128 @@ module tb_ho #(
     if (value != 32'h0) fail($sformatf("HO_CTRL reads %h after TRK_RESTART", value));
   endtask
 
+
+  // Swaps of shadows that become ready while a handover is queued go with its
+  // map, first for shadows marked ready as software would, then for training
+  // results that land in the handover's lead. Every other swap is immediate.
+  task automatic test_swap_handover();
+    int windows_total;
+    int marked;
+    int done_before;
+    longint handover_ts;
+    start_bench(32'h2F80_0801);
+    marked = 0;
+    while (marked < 3) begin
+      done_before = done_count;
+      do begin
+        @(posedge clk);
+        handover_ts = -1;
+        foreach (queue[i]) if (queue[i].kind == 2'd2) handover_ts = queue[i].ts;
+      end while (handover_ts < longint'(ts_now) + 600);
+      for (int b = 0; b < N_BEAM; b++) begin
+        if (shadow[b] == SH_FREE && !busy[b] && resteer_at[b] < 0 && result_at[b] < 0) begin
+          soft_ready[b] = 1'b1;
+          marked++;
+          $display("[%0t] beam %0d marked ready with a handover queued for %0d", $time, b,
+                   handover_ts);
+          break;
+        end
+      end
+      wait (done_count > done_before);
+    end
+    expect_count("shadows marked ready during a queued handover", marked, 3, 3);
+    expect_count("swaps of marked shadows on a handover boundary", marked_swaps_held, 3, 3);
+
+    // Land every training result about 800 samples ahead of the next boundary
+    train_lat = HOLD_LAT;
+    done_before = done_count;
+    same_sample = 0;
+    ahead_swapped_on_map = 0;
+    wait_frames(2);
+    train_swaps_now = 0;
+    train_swaps_held = 0;
+    done_before = done_count;
+    wait_frames(3 * FRAMES_PER_MAST);
+    windows_total = 0;
+    for (int b = 0; b < N_BEAM; b++) windows_total += windows[b];
+    $display("training swaps: %0d immediate, %0d on a handover boundary", train_swaps_now,
+             train_swaps_held);
+    expect_count("handovers with results in the lead", done_count - done_before, 2, 5);
+    expect_count("maps applied on the sample of a swap", same_sample, done_count - done_before,
+                 done_count - done_before + 1);
+    expect_count("handovers whose new AHEAD beam swaps on the map's sample", ahead_swapped_on_map,
+                 done_count - done_before, done_count - done_before + 1);
+    expect_count("training swaps on a handover boundary", train_swaps_held,
+                 done_count - done_before, windows_total);
+    expect_count("training swaps at once", train_swaps_now, 1, windows_total);
+  endtask
+
+  // A re-steer step of 0 turns re-steering off, and a nonzero step turns it on again
+  task automatic test_resteer_off();
+    int total;
+    int swaps_total;
+    start_bench(32'h2F00_0801);
+    wait_frames(3 * FRAMES_PER_MAST);
+    total = 0;
+    swaps_total = 0;
+    for (int b = 0; b < N_BEAM; b++) begin
+      total += resteers[b];
+      swaps_total += swaps_applied[b];
+      if (windows[b] == 0) fail($sformatf("beam %0d never trained", b));
+    end
+    expect_count("re-steers with a step of 0", total, 0, 0);
+    expect_count("handovers with a step of 0", done_count, 2, 5);
+    if (swaps_total == 0) fail("no swap with a step of 0");
+    reg_write(ADDR_HO_CFG, 32'h2F04_0801);
+    wait_frames(FRAMES_PER_MAST);
+    total = 0;
+    for (int b = 0; b < N_BEAM; b++) total += resteers[b];
+    expect_count("re-steers after a step of 4", total, 1, 100000);
+  endtask
+
+  // Check every window start exactly against the rule, with the train standing
+  // still, masts at ranges of 150 m to 330 m and boundaries whose low word
+  // overflows when the offset and delay are added
+  localparam longint RULE_LOAD = 64'h1_0000_0000 - 2 * FRAME_LEN - 3000;
+
+  task automatic test_window_rule();
+    int total;
+    speed        = 0.0;
+    mast_x0      = 50.0;
+    mast_spacing = 100.0;
+    mast_y       = 150.0;
+    start_pos    = 160.0;
+    train_offset = 32'd600;
+    offset_step  = 32'd1700;
+    window_tol   = 0;
+    start_bench(32'h2F80_0801);
+    wait_frames(3);
+    $display("[%0t] %0d windows checked before the load", $time, windows_checked);
+
+    // Load a time base whose third boundary lies 3000 samples below 2^32
+    load_value = RULE_LOAD;
+    load_arm   = 1'b1;
+    @(negedge clk);
+    frame_sync = 1'b1;
+    @(negedge clk);
+    frame_sync = 1'b0;
+    wait (load_done);
+    @(negedge clk);
+    load_arm = 1'b0;
+    $display("[%0t] timestamp loaded with %0h", $time, RULE_LOAD);
+    wait_frames(5);
+
+    total = 0;
+    for (int b = 0; b < N_BEAM; b++) begin
+      $display("beam %0d: %0d windows, delay %0d/256 samples", b, windows[b], geo_delay[32*b+:32]);
+      total += windows[b];
+    end
+    expect_count("windows checked", windows_checked, 6 * N_BEAM, 1000);
+    expect_count("windows whose start carries into the upper word", windows_carried, 1, 1000);
+    expect_count("handovers with the train standing", done_count, 0, 0);
+    if (total != windows_checked) fail("window count differs from the checked count");
+  endtask
+
   // ------------------------------------------------------------------
   // Re-steering through closest approach
 
@@ -1098,18 +1297,19 @@ module tb_ho #(
 
   // Re-steer rule state
   logic ref_valid;
+  logic ready_before = 1'b0;
   int ref_u, ref_v;
   int last_u, last_v;
-  int tick_move;
-  int judge_left;
+  int   tick_move;
+  int   judge_left;
   logic judge_eligible;
   logic judge_request;
-  int judge_moved;
+  int   judge_moved;
 
   // Results of a pass
   int missed, early, edge_over, span_requests;
   logic unsteered;
-  real worst_edge_deg;
+  real  worst_edge_deg;
   real worst_gain, worst_gain_free, worst_gain_busy;
   int busy_samples, free_samples;
   real shortest_hold;
@@ -1139,7 +1339,7 @@ module tb_ho #(
 
   task automatic clear_pass_records();
     pass_frame = 0;
-    ca_frame = -1;
+    ca_frame   = -1;
     for (int f = 0; f < MAX_FRAMES; f++) begin
       fr_resteers[f] = 0;
       fr_swaps_now[f] = 0;
@@ -1201,7 +1401,7 @@ module tb_ho #(
       int b, gu, gv, moved;
       logic in_span, swap_now;
       real edge_deg, edge_limit_deg;
-      b  = watch_beam;
+      b = watch_beam;
       gu = $signed(geo_u[16*b+:16]);
       gv = $signed(geo_v[16*b+:16]);
       in_span = pos_at(cycle) >= watch_x - PASS_SPAN && pos_at(cycle) <= watch_x + PASS_SPAN;
@@ -1213,13 +1413,18 @@ module tb_ho #(
       if (in_span && (beam_mast[8*b+:8] != PASS_MAST || !beam_mast_valid[b]))
         fail($sformatf("beam %0d left mast %0d inside the checked span", b, PASS_MAST));
 
-      // Record windows and queued swaps
+      // Record windows, training results and queued swaps
       if (treq_valid && treq_ready && treq_beam == b) begin
         ref_u = gu;
         ref_v = gv;
         ref_valid = 1'b1;
         fr_windows[pass_frame]++;
       end
+      if (shadow[b] == SH_READY && !ready_before && busy[b]) begin
+        ref_u = gu;
+        ref_v = gv;
+      end
+      ready_before = shadow[b] == SH_READY;
       if (req_valid && req_ready && req_kind == 2'd0 && req_arg0[b]) begin
         if (req_imm) fr_swaps_now[pass_frame]++;
         else fr_swaps_boundary[pass_frame]++;
@@ -1264,8 +1469,12 @@ module tb_ho #(
           if (edge_deg > edge_limit_deg) begin
             edge_over++;
             if (edge_over <= REPORT_MAX)
-              $display("[%0t] edge phase moved %0.1f deg between references, limit %0.1f deg",
-                       $time, edge_deg, edge_limit_deg);
+              $display(
+                  "[%0t] edge phase moved %0.1f deg between references, limit %0.1f deg",
+                  $time,
+                  edge_deg,
+                  edge_limit_deg
+              );
           end
           span_requests++;
         end
@@ -1326,15 +1535,21 @@ module tb_ho #(
     // Report the frames of the checked span, numbered from closest approach
     for (int f = 0; f < MAX_FRAMES; f++) begin
       if (fr_in_span[f])
-        $display("frame %3d: %2d re-steers, swaps %2d immediate %0d at boundary, %0d windows, %0.2f dB",
-                 f - ca_frame, fr_resteers[f], fr_swaps_now[f], fr_swaps_boundary[f],
-                 fr_windows[f], fr_gain[f]);
+        $display(
+            "frame %3d: %2d re-steers, swaps %2d immediate %0d timed, %0d windows, %0.2f dB",
+            f - ca_frame,
+            fr_resteers[f],
+            fr_swaps_now[f],
+            fr_swaps_boundary[f],
+            fr_windows[f],
+            fr_gain[f]
+        );
     end
   endtask
 
   task automatic test_resteer_pass();
-    int interval;
-    int most;
+    int  interval;
+    int  most;
     real on_worst;
     // Train at the reset interval unless told otherwise
     if (!$value$plusargs("TRAIN_INTERVAL=%d", interval)) interval = 1;
@@ -1368,8 +1583,8 @@ module tb_ho #(
     if (worst_gain >= MAIN_LOBE_DB) fail("without re-steering the mast stays in the main lobe");
     if (shortest_hold < 0.0 || shortest_hold > real'(frame_len))
       fail("without re-steering no bank loses the mast within a frame");
-    $display("gain toward the mast: %0.2f dB re-steered, %0.2f dB without re-steering",
-             on_worst, worst_gain);
+    $display("gain toward the mast: %0.2f dB re-steered, %0.2f dB without re-steering", on_worst,
+             worst_gain);
   endtask
 
   // Watch requests made while the scheduler should be silent
@@ -1384,19 +1599,22 @@ module tb_ho #(
     $display("test %s, N_BEAM %0d, N_MAST %0d, %0d frames per mast", test_name, N_BEAM, N_MAST,
              FRAMES_PER_MAST);
     case (test_name)
-      "ho_pass":        test_pass();
-      "ho_stall":       test_stall();
-      "ho_defer":       test_defer();
-      "ho_vel":         test_vel();
-      "ho_discard":     test_discard();
-      "ho_slot":        test_slot();
-      "ho_tsload":      test_tsload();
-      "ho_ctlrst":      test_ctlrst();
-      "ho_regs":        test_regs();
-      "ho_stale":       test_stale();
-      "ho_late_window": test_late_window();
-      "ho_resteer_pass": test_resteer_pass();
-      default:          fail($sformatf("unknown test %s", test_name));
+      "ho_pass":          test_pass();
+      "ho_stall":         test_stall();
+      "ho_defer":         test_defer();
+      "ho_vel":           test_vel();
+      "ho_discard":       test_discard();
+      "ho_slot":          test_slot();
+      "ho_tsload":        test_tsload();
+      "ho_ctlrst":        test_ctlrst();
+      "ho_regs":          test_regs();
+      "ho_stale":         test_stale();
+      "ho_late_window":   test_late_window();
+      "ho_resteer_pass":  test_resteer_pass();
+      "ho_swap_handover": test_swap_handover();
+      "ho_resteer_off":   test_resteer_off();
+      "ho_window_rule":   test_window_rule();
+      default:            fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors == 0) $display("PASS %s", test_name);
     else $error("FAIL %s: %0d errors", test_name, errors);

@@ -143,10 +143,11 @@ def within(seen, expected, bound, bits=32, wrap=False):
 
 
 def handover_past(geo_u, geo_range, geo_vel, boundary, t_g, margin):
-    r = min(geo_range, 2 ** 20 - 1)
-    dx = (geo_u * r) >> 14
-    dt = min(boundary - t_g, 4095)
-    adv = ((geo_vel >> 8) * dt * 43) >> 32
+    r = min(geo_range >> 4, 2 ** 16 - 1)
+    dx = (geo_u * r) >> 10
+    v = max(-2 ** 15, min(2 ** 15 - 1, geo_vel >> 12))
+    dt = boundary - t_g
+    adv = (v * dt * 687) >> 32
     return (adv - dx) > margin
 
 

@@ -28,7 +28,9 @@ module lsbf_handover_sva #(
     input logic [`LSBF_SHADOW_W*N_BEAM-1:0] shadow_state,
     input logic [               N_BEAM-1:0] train_busy,
     input logic [               N_BEAM-1:0] beam_mast_valid,
-    input logic                             active_reg
+    input logic                             active_reg,
+    input logic                             commit_pending_reg,
+    input logic [           `LSBF_TS_W-1:0] decide_ts_reg
 );
 
   localparam int D_MIN = `LSBF_D_MIN;
@@ -79,6 +81,12 @@ module lsbf_handover_sva #(
   assert property (@(posedge clk) disable iff (quiet)
       req_valid && req_kind == `LSBF_KIND_SWAP |-> req_arg0 == (32'd1 << req_beam));
 
+  // Time a swap only for the boundary of the queued handover
+  a_swap_timed :
+  assert property (@(posedge clk) disable iff (quiet)
+      req_valid && req_kind == `LSBF_KIND_SWAP && !req_imm |->
+      commit_pending_reg && req_ts == decide_ts_reg);
+
   a_kind :
   assert property (@(posedge clk) disable iff (quiet)
       req_valid |-> req_kind == `LSBF_KIND_SWAP || req_kind == `LSBF_KIND_MAP);
@@ -100,6 +108,12 @@ module lsbf_handover_sva #(
       ) == `LSBF_SHADOW_FREE && !$past(
           train_busy[b]
       ));
+
+      // Never re-steer a beam in the cycle its window is requested
+      a_resteer_window :
+      assert property (@(posedge clk) disable iff (quiet) resteer_req[b] |-> !$past(
+          treq_valid && treq_beam == b
+      ));
     end
   endgenerate
 
@@ -119,28 +133,30 @@ endmodule
 bind lsbf_handover lsbf_handover_sva #(
     .N_BEAM(N_BEAM)
 ) u_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .ctl_rst        (ctl_rst),
-    .ctrl_auto      (ctrl_auto),
-    .ts_now         (ts_now),
-    .load_pending   (load_pending),
-    .load_done      (load_done),
-    .req_valid      (req_valid),
-    .req_ready      (req_ready),
-    .req_kind       (req_kind),
-    .req_beam       (req_beam),
-    .req_imm        (req_imm),
-    .req_ts         (req_ts),
-    .req_arg0       (req_arg0),
-    .treq_valid     (treq_valid),
-    .treq_ready     (treq_ready),
-    .treq_beam      (treq_beam),
-    .treq_start     (treq_start),
-    .resteer_req    (resteer_req),
-    .ho_discard     (ho_discard),
-    .shadow_state   (shadow_state),
-    .train_busy     (train_busy),
-    .beam_mast_valid(beam_mast_valid),
-    .active_reg     (active_reg)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ctl_rst           (ctl_rst),
+    .ctrl_auto         (ctrl_auto),
+    .ts_now            (ts_now),
+    .load_pending      (load_pending),
+    .load_done         (load_done),
+    .req_valid         (req_valid),
+    .req_ready         (req_ready),
+    .req_kind          (req_kind),
+    .req_beam          (req_beam),
+    .req_imm           (req_imm),
+    .req_ts            (req_ts),
+    .req_arg0          (req_arg0),
+    .treq_valid        (treq_valid),
+    .treq_ready        (treq_ready),
+    .treq_beam         (treq_beam),
+    .treq_start        (treq_start),
+    .resteer_req       (resteer_req),
+    .ho_discard        (ho_discard),
+    .shadow_state      (shadow_state),
+    .train_busy        (train_busy),
+    .beam_mast_valid   (beam_mast_valid),
+    .active_reg        (active_reg),
+    .commit_pending_reg(commit_pending_reg),
+    .decide_ts_reg     (decide_ts_reg)
 );

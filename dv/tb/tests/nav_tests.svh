@@ -23,6 +23,9 @@ localparam int NAV_IRQ_ALARM = 13;
 localparam int NAV_IRQ_DEFER = 14;
 localparam int NAV_IRQ_REJECT = 15;
 localparam int NAV_IRQ_HO_DONE = 16;
+localparam int NAV_IRQ_DEFER_ALARM = 18;
+localparam int NAV_IRQ_VEL_ALARM = 19;
+localparam logic [31:0] NAV_INT_STAT_EN_ALL = 32'h001F_FFFF;
 localparam int NAV_GEO_PERIOD = 400;
 localparam real NAV_FS = 400.0e6;
 
@@ -48,6 +51,11 @@ logic [63:0] nav_now_seen[longint unsigned];
 logic [63:0] nav_tag_last[N_BEAM];
 bit nav_tag_known[N_BEAM];
 longint unsigned nav_flow_samples = 0;
+longint unsigned nav_step_from = 0;
+
+// Port 0 beam index changes, tag and new beam
+logic [63:0] nav_p0_tags[$];
+int nav_p0_beams[$];
 
 always @(posedge clk) begin
   longint unsigned cycle;
@@ -71,7 +79,8 @@ always @(posedge clk) begin
             $sformatf(
             "port %0d tag %0d in cycle %0d, latency not %0d", p, m_beam_tuser[64*p+:64], cycle, L_RX
             ));
-      if (nav_tag_known[p] && m_beam_tuser[64*p+:64] !== nav_tag_last[p] + 64'd1)
+      if (nav_tag_known[p] && cycle >= nav_step_from &&
+          m_beam_tuser[64*p+:64] !== nav_tag_last[p] + 64'd1)
         nav_fail($sformatf("port %0d tag %0d after %0d", p, m_beam_tuser[64*p+:64], nav_tag_last[p]
                  ));
       nav_tag_last[p]  = m_beam_tuser[64*p+:64];
@@ -84,6 +93,12 @@ always @(posedge clk) begin
     end
   end
 end
+
+// Cycles with irq high while the count is on
+bit nav_irq_watch = 0;
+int nav_irq_high = 0;
+
+always @(posedge clk) if (nav_irq_watch && irq === 1'b1) nav_irq_high++;
 
 function automatic void nav_fail(string msg);
   nav_errors++;
@@ -422,16 +437,18 @@ endtask
 // Clear the training slots in the mask, so every slot a mast names holds known samples
 task automatic nav_clear_slots(input logic [3:0] mask);
   for (int slot = 0; slot < 4; slot++)
-    if (mask[slot]) for (int k = 0; k < 256; k++) reg_write(16'h2000 + 16'(1024 * slot + 4 * k), 32'd0);
+    if (mask[slot])
+      for (int k = 0; k < 256; k++) reg_write(16'h2000 + 16'(1024 * slot + 4 * k), 32'd0);
 endtask
 
 // Bring up automatic mode: training slots, mast table, frames, stream, INIT
 task automatic nav_auto_bringup(input int m0, input real speed, input real start_m,
                                 input int frame_len, input logic [31:0] ho_cfg,
-                                input logic [3:0] clear_slots = 4'hF);
+                                input logic [3:0] clear_slots = 4'hF, input bit one_slot = 0);
   logic [31:0] data;
   nav_clear_slots(clear_slots);
-  for (int m = 0; m < N_MAST; m++) nav_write_mast(m, 100.0 * real'(m), 5.0, 0.0, 1.0, m % 4, m, 1);
+  for (int m = 0; m < N_MAST; m++)
+    nav_write_mast(m, 100.0 * real'(m), 5.0, 0.0, 1.0, one_slot ? 0 : m % 4, m, 1);
   reg_write(NAV_CTRL, 32'h100 | 32'(m0));
   reg_write(NAV_HO_CFG, ho_cfg);
   reg_write(NAV_HO_MARGIN, 32'h10);
@@ -525,10 +542,54 @@ task automatic nav_test_handover();
   wait_cycles(500);
 endtask
 
-// A handover switch and a bank swap of the new AHEAD beam on one frame boundary. The spare
-// trains every frame, and its shadow becomes ready while a window is in flight (by the
-// generator, or by software when it is free), so the scheduler queues its swap for the next
-// boundary, which is the handover's
+// Mark a shadow ready while the beam's window is in flight and no handover is queued, and
+// expect it swapped at once rather than at a frame boundary
+task automatic nav_training_swap_now(input int beam);
+  logic [31:0] train_stat;
+  logic [31:0] state_before;
+  logic [31:0] state;
+  logic [31:0] status;
+  logic [1:0] resp;
+  longint marked;
+  int bank;
+  bit found;
+  bit swapped;
+
+  found = 0;
+  for (int k = 0; k < 2000 && !found; k++) begin
+    reg_read(beam_addr(beam, 16'h30), train_stat);
+    nav_read(ADDR_SHADOW_STATE, state_before);
+    nav_read(NAV_HO_STATUS, status);
+    found = train_stat[11] && state_before[2*beam+:2] == 2'd0 && !status[28];
+    if (!found) wait_cycles(50);
+  end
+  if (!found) begin
+    nav_fail($sformatf("no window of beam %0d in flight with its shadow free", beam));
+    return;
+  end
+  if ((ts_now_model() - nav_frame_tag) % 64'd16384 > 64'd14000)
+    nav_fail("the ready mark falls too close to a frame boundary to tell the swap rules apart");
+  bank = 1 - int'(state_before[16+beam]);
+  for (int e = 0; e < N_ELEM; e++)
+    axil_write(coef_addr(bank, beam, e, 0), 32'h0_3000 + 32'(32 * e), 4'hF, resp);
+  axil_write(ADDR_SHADOW_CTRL, 32'd1 << beam, 4'hF, resp);
+  marked  = longint'(b_last_cyc);
+  swapped = 0;
+  while (longint'(cyc_now()) < marked + D_MIN + 40 && !swapped) begin
+    nav_read(ADDR_SHADOW_STATE, state);
+    swapped = state[16+beam] != state_before[16+beam];
+  end
+  $display("[%0d] nav: beam %0d marked ready in its window in cycle %0d, SHADOW_STATE %08h",
+           cyc_now(), beam, marked, state);
+  if (!swapped)
+    nav_fail($sformatf(
+             "training result of beam %0d with no handover queued not swapped at once", beam));
+endtask
+
+// A handover switch and a bank swap of the new AHEAD beam on one frame boundary. The spare's
+// windows start far ahead, so its window stays in flight and every shadow it gets counts as a
+// training result. Its shadow, marked ready while the handover is queued, is swapped on the
+// handover's boundary.
 task automatic nav_test_handover_swap();
   logic [31:0] status;
   logic [31:0] state;
@@ -554,6 +615,8 @@ task automatic nav_test_handover_swap();
   nav_read(ADDR_BEAM_MAP, map_before);
   spare = int'(map_before[5:4]);
   nav_software_ready(spare);
+  reg_write(beam_addr(spare, 16'h1C), 32'h4000_0000);
+  nav_training_swap_now(spare);
   for (int p = 0; p < N_BEAM; p++) begin
     nav_tid_last[p] = '0;
     nav_tid_changes[p] = 0;
@@ -614,14 +677,74 @@ task automatic nav_test_handover_swap();
   wait_cycles(300);
 endtask
 
-// The three command sources contending: software pushes while the scheduler and tracker post
-task automatic nav_test_contention();
+// Wait for an offset into the next frame, frames counted from the bring-up pulse
+task automatic nav_wait_frame_offset(input int frame_len, input int offset);
+  logic [63:0] now;
+  logic [63:0] target;
+  now = ts_now_model();
+  target = now - (now - nav_frame_tag) % 64'(frame_len) + 64'(offset);
+  if (target <= now) target += 64'(frame_len);
+  while (ts_now_model() < target) @(posedge clk);
+endtask
+
+// Check the irq level a few cycles after a status read or clear
+task automatic nav_expect_irq(input bit level, input string what);
+  wait_cycles(3);
+  if (irq !== level) nav_fail($sformatf("irq %b %s, expected %b", irq, what, level));
+endtask
+
+task automatic nav_expect_int(input int bit_index, input bit level, input string what);
+  logic [31:0] stat;
+  nav_read(ADDR_INT_STAT, stat);
+  if (stat[bit_index] !== level)
+    nav_fail($sformatf("INT_STAT %08h %s, bit %0d expected %b", stat, what, bit_index, level));
+endtask
+
+// Bring up automatic mode with every mast in training slot 0. The BEHIND beam and the spares
+// are then blocked by the slot conflict, so only software can make the next spare ready.
+task automatic nav_defer_bringup(input int defer_limit, output int ahead, output int spare);
+  logic [31:0] map_before;
+  logic [31:0] ho_cfg;
+  ho_cfg = {8'h00, 8'h20, 8'(defer_limit), 8'h01};
+  nav_auto_bringup(3, 480.0, 299.996, 4096, ho_cfg, 4'h1, 1);
+  nav_read(ADDR_BEAM_MAP, map_before);
+  ahead = int'(map_before[1:0]);
+  spare = int'(map_before[5:4]);
+  for (int p = 0; p < N_BEAM; p++) begin
+    nav_tid_last[p] = '0;
+    nav_tid_changes[p] = 0;
+  end
+  nav_tid_on = 1;
+endtask
+
+// Read HO_STATUS after the decision of each frame until the first deferral
+task automatic nav_wait_first_defer(input int ahead, input int spare, output logic [31:0] status);
+  for (int k = 0; k < 40; k++) begin
+    nav_wait_frame_offset(4096, 600);
+    nav_read(NAV_HO_STATUS, status);
+    if (status[15:8] != 8'd0) break;
+  end
+  $display("[%0d] nav: first deferral, HO_STATUS %08h, AHEAD beam %0d, next spare %0d", cyc_now(),
+           status, ahead, spare);
+  if (status[15:8] != 8'd1)
+    nav_fail($sformatf("DEFER_CNT %0d at the first deferral", status[15:8]));
+  if (status[24+spare] !== 1'b1)
+    nav_fail($sformatf(
+             "next spare %0d not blocked by the slot conflict, HO_STATUS %08h", spare, status));
+  if (status[1:0] != 2'(ahead) || status[28] !== 1'b0)
+    nav_fail($sformatf("handover queued or committed with an unready spare, HO_STATUS %08h", status
+             ));
+endtask
+
+// Deferral frame by frame to the limit, then a handover once the spare is ready
+task automatic nav_test_defer();
+  localparam int Limit = 5;
   logic [31:0] status;
-  logic [31:0] judged;
-  logic [63:0] at_b;
-  logic [1:0] resp;
-  int accepted;
-  int waited;
+  logic [31:0] data;
+  logic [31:0] defer_bit;
+  logic [31:0] alarm_bit;
+  int ahead;
+  int spare;
 
   if (N_BEAM < 3) begin
     nav_fail("automatic mode needs three beams");
@@ -629,26 +752,580 @@ task automatic nav_test_contention();
   end
   nav_start();
   elem_random(100);
-  nav_auto_bringup(3, 300.0, 295.0, 4096, 32'h0F20_0801);
-  accepted = 0;
-  waited   = 0;
+  expect_outputs_per_valid(0);
+  defer_bit = 32'd1 << NAV_IRQ_DEFER;
+  alarm_bit = 32'd1 << NAV_IRQ_DEFER_ALARM;
+  nav_irq_high = 0;
+  nav_irq_watch = 1;
+  nav_defer_bringup(Limit, ahead, spare);
 
-  // Software pushes back to back, some around frame boundaries where the scheduler posts
-  for (int k = 0; k < 40; k++) begin
-    push_command(KIND_NCO, k % N_BEAM, 0, ts_now_model() + 400 + 64'(k), 32'(k * 1000), 32'd0,
-                 resp);
-    at_b = ts_now_model() - 64'(cyc_now() - longint'(b_last_cyc));
-    if (resp == RESP_OKAY) accepted++;
-    reg_read(ADDR_LAST_INS_NOW_LO, judged);
-    if (32'(at_b) - judged > 32'd2) waited++;
-    if (k % 10 == 0) nav_software_ready((k / 10) % N_BEAM);
+  // Check the first deferral with INT_SIG_EN clear
+  nav_wait_first_defer(ahead, spare, status);
+  nav_expect_int(NAV_IRQ_DEFER, 1, "after the first deferral");
+  if (nav_irq_high != 0)
+    nav_fail($sformatf("irq high for %0d cycles with INT_SIG_EN clear", nav_irq_high));
+  reg_write(ADDR_INT_STAT, defer_bit);
+  reg_write(ADDR_INT_STAT_EN, NAV_INT_STAT_EN_ALL & ~defer_bit);
+
+  // Check the second deferral with INT_STAT_EN clear
+  nav_wait_frame_offset(4096, 600);
+  nav_read(NAV_HO_STATUS, status);
+  if (status[15:8] != 8'd2) nav_fail($sformatf("DEFER_CNT %0d in the second frame", status[15:8]));
+  nav_expect_int(NAV_IRQ_DEFER, 0, "with INT_STAT_EN.HO_DEFER clear");
+  reg_write(ADDR_INT_STAT_EN, NAV_INT_STAT_EN_ALL);
+  reg_write(ADDR_INT_SIG_EN, defer_bit);
+  nav_expect_irq(0, "with HO_DEFER clear");
+
+  // Check one deferral a frame, each raising irq until cleared
+  for (int count = 3; count < Limit; count++) begin
+    nav_wait_frame_offset(4096, 600);
+    nav_read(NAV_HO_STATUS, status);
+    $display("[%0d] nav: HO_STATUS %08h", cyc_now(), status);
+    if (status[15:8] != 8'(count) || status[6] !== 1'b0)
+      nav_fail($sformatf("HO_STATUS %08h, expected DEFER_CNT %0d without the alarm", status, count
+               ));
+    nav_expect_int(NAV_IRQ_DEFER, 1, "after a deferral");
+    nav_expect_int(NAV_IRQ_DEFER_ALARM, 0, "below the limit");
+    nav_expect_irq(1, "with HO_DEFER set and signalled");
+    reg_write(ADDR_INT_STAT, defer_bit);
+    nav_expect_irq(0, "after the W1C clear of HO_DEFER");
   end
-  nav_read(ADDR_SEQ_STATUS, status);
+  reg_write(ADDR_INT_SIG_EN, defer_bit | alarm_bit);
+
+  // Reach the limit, the alarm pulses once
+  nav_wait_frame_offset(4096, 600);
+  nav_read(NAV_HO_STATUS, status);
+  $display("[%0d] nav: HO_STATUS %08h at the limit", cyc_now(), status);
+  if (status[15:8] != 8'(Limit) || status[6] !== 1'b1)
+    nav_fail($sformatf("HO_STATUS %08h, expected DEFER_CNT %0d and DEFER_ALARM", status, Limit));
+  nav_expect_int(NAV_IRQ_DEFER_ALARM, 1, "at the limit");
+  nav_expect_irq(1, "with DEFER_ALARM set and signalled");
+  reg_write(ADDR_INT_STAT, defer_bit | alarm_bit);
+  nav_expect_irq(0, "after the W1C clear of both");
+  nav_wait_frame_offset(4096, 600);
+  nav_read(NAV_HO_STATUS, status);
+  if (status[15:8] != 8'(Limit + 1) || status[6] !== 1'b1)
+    nav_fail(
+        $sformatf(
+        "HO_STATUS %08h past the limit, expected DEFER_CNT %0d and the alarm", status, Limit + 1));
+  nav_expect_int(NAV_IRQ_DEFER, 1, "past the limit");
+  nav_expect_int(NAV_IRQ_DEFER_ALARM, 0, "past the limit, the alarm pulses once");
+  reg_write(ADDR_INT_STAT, defer_bit);
+
+  // Make the spare ready and wait for the handover
+  nav_software_ready(spare);
+  for (int k = 0; k < 12; k++) begin
+    nav_wait_frame_offset(4096, 600);
+    nav_read(NAV_HO_STATUS, status);
+    if (status[1:0] == 2'(spare)) break;
+  end
+  $display("[%0d] nav: HO_STATUS %08h after the spare was made ready", cyc_now(), status);
+  if (status[1:0] != 2'(spare) || status[3:2] != 2'(ahead))
+    nav_fail($sformatf("no handover to the ready spare, HO_STATUS %08h", status));
+  if (status[15:8] != 8'd0) nav_fail($sformatf("DEFER_CNT %0d after the handover", status[15:8]));
+  if (status[6] !== 1'b1) nav_fail("DEFER_ALARM cleared by a handover");
+  if (nav_tid_last[0][7:0] != 8'(spare)) nav_fail($sformatf("port 0 tid %04h", nav_tid_last[0]));
+  nav_expect_int(NAV_IRQ_HO_DONE, 1, "after the handover");
+
+  // Clear the alarm with INIT
+  reg_write(NAV_HO_CTRL, 32'h1);
+  for (int k = 0; k < 20; k++) begin
+    nav_read(NAV_HO_CTRL, data);
+    if (data[0] == 1'b0) break;
+    wait_cycles(100);
+  end
+  nav_read(NAV_HO_STATUS, status);
+  $display("[%0d] nav: HO_STATUS %08h after INIT", cyc_now(), status);
+  if (status[6] !== 1'b0 || status[15:8] != 8'd0 || status[4] !== 1'b1)
+    nav_fail($sformatf("HO_STATUS %08h after INIT, expected active without alarm", status));
+  reg_write(ADDR_INT_SIG_EN, 32'd0);
+  nav_irq_watch = 0;
+  wait_cycles(500);
+endtask
+
+// Velocity sign change in the records, handovers frozen until INIT
+task automatic nav_test_vel_alarm();
+  logic [31:0] status;
+  logic [31:0] frozen;
+  logic [31:0] state_before;
+  logic [31:0] state;
+  logic [31:0] data;
+  logic [31:0] vel_bit;
+  real pos;
+  real vel;
+  int ahead;
+  int spare;
+  bit raised;
+
+  if (N_BEAM < 3) begin
+    nav_fail("automatic mode needs three beams");
+    return;
+  end
+  nav_start();
+  elem_random(100);
+  expect_outputs_per_valid(0);
+  vel_bit = 32'd1 << NAV_IRQ_VEL_ALARM;
+  nav_defer_bringup(0, ahead, spare);
+  nav_wait_first_defer(ahead, spare, status);
+  if (status[7] !== 1'b0) nav_fail($sformatf("VEL_ALARM set while running forward, %08h", status));
+  reg_write(ADDR_INT_SIG_EN, vel_bit);
+  nav_expect_irq(0, "before the velocity turns");
+
+  // Turn the velocity negative
+  u_nav.motion_at(cyc_now(), pos, vel);
+  u_nav.stream(cyc_now(), pos, -2.0, 0.0, 800, 100);
+  $display("[%0d] nav: records turn to -2 m/s at %0.4f m", cyc_now(), pos);
+  raised = 0;
+  for (int k = 0; k < 30; k++) begin
+    wait_cycles(200);
+    nav_read(NAV_HO_STATUS, status);
+    if (status[7]) begin
+      raised = 1;
+      break;
+    end
+  end
+  $display("[%0d] nav: HO_STATUS %08h after the sign change", cyc_now(), status);
+  if (!raised) nav_fail("VEL_ALARM not raised by a negative velocity");
+  nav_expect_int(NAV_IRQ_VEL_ALARM, 1, "after the sign change");
+  nav_expect_irq(1, "with VEL_ALARM set and signalled");
+  reg_write(ADDR_INT_STAT, vel_bit | (32'd1 << NAV_IRQ_DEFER));
+  nav_expect_irq(0, "after the W1C clear of VEL_ALARM");
+
+  // Check that nothing is decided or deferred while frozen
+  nav_wait_frame_offset(4096, 600);
+  nav_read(NAV_HO_STATUS, frozen);
+  for (int k = 0; k < 3; k++) begin
+    nav_wait_frame_offset(4096, 600);
+    nav_read(NAV_HO_STATUS, status);
+    if (status !== frozen || status[7] !== 1'b1)
+      nav_fail($sformatf("HO_STATUS %08h while frozen, was %08h", status, frozen));
+  end
+  nav_expect_int(NAV_IRQ_VEL_ALARM, 0, "a frame later, the alarm pulses once");
+  nav_expect_int(NAV_IRQ_DEFER, 0, "while frozen");
+
+  // Swap a ready spare without a handover
+  nav_read(ADDR_SHADOW_STATE, state_before);
+  nav_software_ready(spare);
+  for (int k = 0; k < 3; k++) nav_wait_frame_offset(4096, 600);
+  nav_read(ADDR_SHADOW_STATE, state);
+  nav_read(NAV_HO_STATUS, status);
+  $display("[%0d] nav: SHADOW_STATE %08h to %08h, HO_STATUS %08h", cyc_now(), state_before, state,
+           status);
+  if (state[16+spare] == state_before[16+spare])
+    nav_fail($sformatf("spare %0d not swapped while frozen", spare));
+  if (status[1:0] != 2'(ahead) || status[28] !== 1'b0 || status[15:8] != frozen[15:8])
+    nav_fail($sformatf("handover while frozen, HO_STATUS %08h", status));
+  nav_expect_int(NAV_IRQ_HO_DONE, 0, "while frozen");
+
+  // Run forward again, still frozen
+  u_nav.motion_at(cyc_now(), pos, vel);
+  u_nav.stream(cyc_now(), pos, 480.0, 0.0, 800, 100);
+  for (int k = 0; k < 3; k++) nav_wait_frame_offset(4096, 600);
+  nav_read(NAV_HO_STATUS, status);
+  if (status[1:0] != 2'(ahead) || status[7] !== 1'b1 || status[15:8] != frozen[15:8])
+    nav_fail($sformatf("HO_STATUS %08h running forward again before INIT", status));
+
+  // Clear the alarm with INIT
+  reg_write(NAV_HO_CTRL, 32'h1);
+  for (int k = 0; k < 20; k++) begin
+    nav_read(NAV_HO_CTRL, data);
+    if (data[0] == 1'b0) break;
+    wait_cycles(100);
+  end
+  nav_read(NAV_HO_STATUS, status);
+  $display("[%0d] nav: HO_STATUS %08h after INIT", cyc_now(), status);
+  if (status[7] !== 1'b0 || status[4] !== 1'b1)
+    nav_fail($sformatf("HO_STATUS %08h after INIT, expected active without VEL_ALARM", status));
+  reg_write(ADDR_INT_SIG_EN, 32'd0);
+  wait_cycles(500);
+endtask
+
+// Command sources meeting on the sequencer. A timestamp load puts a multiple of 2^18, where the
+// tracker posts a load for beam 0, on a chosen cycle c, and a second INIT makes the scheduler
+// post its map at a chosen geo_valid. A software NCO load with the tracker's timestamp shows
+// which of the two came last, LAST_INS_NOW gives the software judgement and the port 0 beam
+// switch gives the scheduler's.
+localparam int NavContLoadOffset = 256;
+localparam int NavGeoValid = 158 + N_BEAM;
+localparam logic [31:0] NavProbeBase = 32'h5A5A_0000;
+
+always @(posedge clk) begin
+  if (nav_tid_on && rst_n && u_log.cyc > L_RX && m_beam_tvalid[0] === 1'b1 &&
+      nav_p0_beams.size() > 0 && m_beam_tid[7:0] != 8'(nav_p0_beams[$])) begin
+    nav_p0_tags.push_back(m_beam_tuser[63:0]);
+    nav_p0_beams.push_back(int'(m_beam_tid[7:0]));
+  end
+end
+
+// Outcome of one trial, in bench cycles
+typedef struct {
+  longint c_cycle;
+  longint sched_cycle;
+  longint sched2_cycle;
+  longint sw_target;
+  longint sw_cycle;
+  bit sw_won;
+} nav_trial_t;
+
+longint nav_sw_lag = -1;
+longint nav_sched_lag = -1;
+int nav_trials = 0;
+
+function automatic logic [31:0] nav_rotated_map();
+  logic [31:0] word = '0;
+  for (int p = 0; p < N_BEAM; p++) begin
+    word[2*p+:2] = 2'((p + 1) % N_BEAM);
+    word[16+2*p+:2] = 2'((p + 1) % N_BEAM);
+    word[8+p] = 1'b1;
+  end
+  word[25:24] = 2'b11;
+  return word;
+endfunction
+
+// Next geo_valid cycle after a cycle, ticks every 400 cycles from cycle 0
+function automatic longint nav_next_geo_valid(input longint after);
+  return after - (after - NavGeoValid) % 400 + 400;
+endfunction
+
+task automatic nav_wait_until(input longint cycle);
+  while (longint'(cyc_now()) < cycle) @(posedge clk);
+endtask
+
+// Start the push of the staged command in a given cycle
+task automatic nav_push_at(input longint call_cycle, output logic [1:0] resp);
+  if (longint'(cyc_now()) > call_cycle)
+    nav_fail($sformatf("software push meant to start in cycle %0d is late", call_cycle));
+  nav_wait_until(call_cycle);
+  axil_write(ADDR_CMD_PUSH, 32'd1, 4'hF, resp);
+endtask
+
+task automatic nav_stage(input int kind, input int beam, input bit immediate, input logic [63:0] ts,
+                         input logic [31:0] arg0);
+  reg_write(ADDR_CMD_TS_LO, ts[31:0]);
+  reg_write(ADDR_CMD_TS_HI, ts[63:32]);
+  reg_write(ADDR_CMD_ARG0, arg0);
+  reg_write(ADDR_CMD_ARG1, 32'd0);
+  reg_write(ADDR_CMD_CTRL, {23'd0, immediate, 2'd0, 2'(beam), 2'd0, 2'(kind)});
+endtask
+
+// Run one trial with c at a residue modulo 400, the probe due at c + sw_offset and a second
+// INIT for the geo_valid at c + sched_offset
+task automatic nav_cont_trial(input int c_residue, input bit probe, input int sw_offset,
+                              input bit reinit, input int sched_offset, output nav_trial_t r);
+  logic [63:0] c_now;
+  logic [63:0] load_value;
+  logic [31:0] data;
+  logic [31:0] probe_word;
+  logic [1:0] resp;
+  longint f;
+  longint c_cycle;
+  longint x;
+  longint g1;
+  longint g2;
+  int found;
+
+  r.c_cycle = -1;
+  r.sched_cycle = -1;
+  r.sched2_cycle = -1;
+  r.sw_target = -1;
+  r.sw_cycle = -1;
+  r.sw_won = 0;
+  probe_word = NavProbeBase + 32'(nav_trials);
+  nav_trials++;
+
+  // Stop automatic mode and apply the rotated map
+  reg_write(ADDR_CTRL, 32'd0);
+  push_command(KIND_MAP, 0, 1, '0, nav_rotated_map(), 32'd0, resp);
+  if (resp !== RESP_OKAY) nav_fail("rotated map refused");
+
+  // Load the timestamp so that a multiple of 2^18 falls on cycle c
+  f = longint'(cyc_now()) + 60;
+  c_cycle = f + 1800 + (c_residue - (f + 1800) % 400 + 400) % 400;
+  c_now = ((ts_now_model() + 64'(c_cycle - f) + 64'd4000) >> 18) + 64'd1 << 18;
+  load_value = c_now - 64'(c_cycle - f);
+  reg_write(ADDR_TS_LOAD_LO, load_value[31:0]);
+  reg_write(ADDR_TS_LOAD_HI, load_value[63:32]);
+  reg_write(ADDR_CMD, 32'h1);
+  nav_wait_until(f);
+  pulse_frame_sync();
+  nav_step_from = longint'(f) + D_LOAD + L_RX + 2;
+  nav_wait_until(f + D_LOAD + L_RX + 8);
+  nav_p0_tags.delete();
+  nav_p0_beams.delete();
+  nav_p0_beams.push_back(int'(m_beam_tid[7:0]));
+  r.c_cycle = c_cycle;
+
+  // Write INIT between two geo_valids
+  x = longint'(cyc_now());
+  while ((x - NavGeoValid + 4000) % 400 < 120 || (x - NavGeoValid + 4000) % 400 > 200) x++;
+  nav_wait_until(x);
+  reg_write(ADDR_CTRL, 32'h4);
+  reg_write(NAV_HO_CTRL, 32'h1);
+  g1 = nav_next_geo_valid(longint'(b_last_cyc));
+
+  // Rotate the map again, so that a second INIT map shows
+  nav_wait_until(g1 + 60);
+  push_command(KIND_MAP, 0, 1, '0, nav_rotated_map(), 32'd0, resp);
+
+  // Stage an NCO load of beam 0 with the tracker's timestamp
+  nav_stage(KIND_NCO, 0, 0, c_now + 64'(NavContLoadOffset), probe_word);
+  if (reinit) begin
+    g2 = c_cycle + longint'(sched_offset);
+    if ((g2 - NavGeoValid) % 400 != 0) nav_fail($sformatf("cycle %0d is no geo_valid", g2));
+    nav_wait_until(g2 - 200);
+    reg_write(NAV_HO_CTRL, 32'h1);
+  end
+  if (probe) begin
+    r.sw_target = c_cycle + longint'(sw_offset);
+    nav_push_at(r.sw_target - nav_sw_lag, resp);
+    reg_read(ADDR_LAST_INS_NOW_LO, data);
+    r.sw_cycle = c_cycle + longint'($signed(data - c_now[31:0]));
+  end
+
+  // Read the outcome once the loads have applied
+  nav_wait_until(c_cycle + NavContLoadOffset + 40);
+  if (ts_now_model() != c_now + 64'(NavContLoadOffset + 40))
+    nav_fail($sformatf(
+             "now %0d in cycle %0d, expected %0d",
+             ts_now_model(),
+             cyc_now(),
+             c_now + 64'(NavContLoadOffset + 40)
+             ));
+  reg_read(beam_addr(0, OFS_NCO_FREQ), data);
+  r.sw_won = (data == probe_word);
+  found = 0;
+  for (int k = 0; k < nav_p0_tags.size(); k++) begin
+    if (nav_p0_beams[k+1] != 0) continue;
+    if (found == 0) r.sched_cycle = c_cycle + longint'(nav_p0_tags[k] - c_now) - D_MIN;
+    else r.sched2_cycle = c_cycle + longint'(nav_p0_tags[k] - c_now) - D_MIN;
+    found++;
+  end
+  if (found != (reinit ? 2 : 1))
+    nav_fail($sformatf("%0d scheduler maps seen on port 0, expected %0d", found, reinit ? 2 : 1));
+  if (nav_sched_lag >= 0 && r.sched_cycle - g1 != nav_sched_lag)
+    nav_fail($sformatf(
+             "INIT map judged %0d cycles after its geo_valid, before %0d",
+             r.sched_cycle - g1,
+             nav_sched_lag
+             ));
+  if (nav_sched_lag < 0) nav_sched_lag = r.sched_cycle - g1;
   $display(
-      "[%0d] nav: %0d of 40 software pushes accepted, %0d waited for another source, SEQ_STATUS %08h",
-      cyc_now(), accepted, waited, status);
-  if (accepted == 0) nav_fail("no software push was accepted");
-  wait_cycles(2000);
+      "[%0d] nav: trial c %0d: NCO_FREQ %08h (%s), software for %0d judged %0d, maps judged %0d %0d",
+      cyc_now(), c_cycle, data, r.sw_won ? "software last" : "tracker last", r.sw_target,
+      r.sw_cycle, r.sched_cycle, r.sched2_cycle);
+endtask
+
+// Learn the lag from the start of a push to its judgement, with no other source near
+task automatic nav_learn_sw_lag();
+  logic [31:0] data;
+  logic [1:0] resp;
+  longint start;
+  longint judged;
+  longint lag[2];
+  for (int k = 0; k < 2; k++) begin
+    nav_stage(KIND_NCO, 1, 0, ts_now_model() + 64'd2000, 32'd0);
+    wait_cycles(20 + 7 * k);
+    start = longint'(cyc_now());
+    nav_push_at(start, resp);
+    reg_read(ADDR_LAST_INS_NOW_LO, data);
+    judged = longint'(cyc_now()) - longint'($signed(ts_now_model() - {32'd0, data}));
+    lag[k] = judged - start;
+    if (longint'(b_last_cyc) != judged + 2)
+      nav_fail($sformatf("push judged in cycle %0d, BVALID in %0d", judged, b_last_cyc));
+  end
+  $display("[%0d] nav: a push is judged %0d and %0d cycles after it starts", cyc_now(), lag[0],
+           lag[1]);
+  if (lag[0] != lag[1]) nav_fail("push lag not constant");
+  nav_sw_lag = lag[0];
+endtask
+
+// Find the cycle of the tracker's judgement after c. A probe judged before the tracker loses
+// the last word, one judged with it or after it wins.
+task automatic nav_find_tracker(input int c_residue, output int delta, output bit ok);
+  nav_trial_t r;
+  int lo;
+  int hi;
+  int mid;
+  lo = -16;
+  hi = 112;
+  ok = 0;
+  nav_cont_trial(c_residue, 1, lo, 0, 0, r);
+  if (r.sw_won) begin
+    nav_fail($sformatf("probe %0d cycles before c won over the tracker's load", -lo));
+    return;
+  end
+  nav_cont_trial(c_residue, 1, hi, 0, 0, r);
+  if (!r.sw_won) begin
+    nav_fail($sformatf("probe %0d cycles after c lost to the tracker's load", hi));
+    return;
+  end
+  while (hi - lo > 1) begin
+    mid = (lo + hi) / 2;
+    nav_cont_trial(c_residue, 1, mid, 0, 0, r);
+    if (r.sw_won) hi = mid;
+    else lo = mid;
+  end
+  delta = hi;
+  ok = 1;
+  $display("[%0d] nav: tracker load judged %0d cycles after c (residue %0d)", cyc_now(), delta,
+           c_residue);
+endtask
+
+task automatic nav_expect_trial(input nav_trial_t r, input longint sw_cycle, input bit sw_won,
+                                input longint sched2_cycle, input string what);
+  if (r.sw_cycle != sw_cycle || r.sw_won != sw_won)
+    nav_fail($sformatf(
+             "%s: software judged in cycle %0d (%s last), expected %0d (%s last)",
+             what,
+             r.sw_cycle,
+             r.sw_won ? "software" : "tracker",
+             sw_cycle,
+             sw_won ? "software" : "tracker"
+             ));
+  if (sched2_cycle >= 0 && r.sched2_cycle != sched2_cycle)
+    nav_fail($sformatf(
+             "%s: INIT map judged in cycle %0d, expected %0d", what, r.sched2_cycle, sched2_cycle));
+endtask
+
+task automatic nav_test_contention();
+  nav_trial_t r;
+  int delta;
+  int found;
+  int residue;
+  int sched_offset;
+  bit ok;
+  bit settled;
+  longint c;
+
+  if (N_BEAM < 3) begin
+    nav_fail("automatic mode needs three beams");
+    return;
+  end
+  nav_start();
+  elem_random(100);
+  expect_outputs_per_valid(0);
+
+  // Hold the train still with no frames, so no windows, and track beam 0 alone
+  reg_write(NAV_TRK_CFG, {16'(NavContLoadOffset), 16'd0});
+  nav_auto_bringup(3, 0.0, 295.0, 0, 32'h2120_0801, 4'h0);
+  for (int p = 0; p < N_BEAM; p++) nav_tid_last[p] = '0;
+  nav_tid_on = 1;
+  nav_learn_sw_lag();
+
+  // Learn the INIT map's lag from its geo_valid
+  nav_cont_trial(200, 0, 0, 0, 0, r);
+  $display("[%0d] nav: INIT map judged %0d cycles after its geo_valid", cyc_now(), nav_sched_lag);
+
+  // Find the tracker's cycle with the geo_valid placed where the scheduler meets it
+  delta   = 24;
+  settled = 0;
+  for (int k = 0; k < 3 && !settled; k++) begin
+    residue = ((NavGeoValid - (delta - int'(nav_sched_lag))) % 400 + 400) % 400;
+    nav_find_tracker(residue, found, ok);
+    if (!ok) return;
+    settled = (found == delta);
+    delta   = found;
+  end
+  if (!settled) begin
+    nav_fail("the tracker's cycle moves with the geo_valid phase, no meeting found");
+    return;
+  end
+  sched_offset = delta - int'(nav_sched_lag);
+
+  // Meet the tracker with software, which waits one cycle
+  nav_cont_trial(residue, 1, delta - 1, 0, 0, r);
+  nav_expect_trial(r, r.c_cycle + delta - 1, 0, -1, "software a cycle before the tracker");
+  nav_cont_trial(residue, 1, delta, 0, 0, r);
+  nav_expect_trial(r, r.c_cycle + delta + 1, 1, -1, "software meeting the tracker");
+  nav_cont_trial(residue, 1, delta + 1, 0, 0, r);
+  nav_expect_trial(r, r.c_cycle + delta + 1, 1, -1, "software a cycle after the tracker");
+
+  // Meet all three, judged as scheduler, tracker, software
+  nav_cont_trial(residue, 1, delta, 1, sched_offset, r);
+  c = r.c_cycle;
+  nav_expect_trial(r, c + delta + 2, 1, c + delta, "all three sources meeting");
+
+  // Meet scheduler and tracker, software a cycle later waits behind the tracker
+  nav_cont_trial(residue, 1, delta + 1, 1, sched_offset, r);
+  c = r.c_cycle;
+  nav_expect_trial(r, c + delta + 2, 1, c + delta, "scheduler meeting the tracker");
+  $display("[%0d] nav: contention done after %0d trials", cyc_now(), nav_trials);
+  wait_cycles(200);
+endtask
+
+// A ready spare whose map command is refused on a full queue defers the handover by a frame
+task automatic nav_test_defer_refused();
+  logic [31:0] status;
+  logic [31:0] state_before;
+  logic [31:0] state;
+  logic [31:0] seq;
+  logic [63:0] boundary;
+  logic [1:0] resp;
+  longint boundary_cycle;
+  longint decision;
+  int ahead;
+  int spare;
+  int pushes;
+  bit swapped;
+
+  if (N_BEAM < 3) begin
+    nav_fail("automatic mode needs three beams");
+    return;
+  end
+  nav_start();
+  elem_random(100);
+  expect_outputs_per_valid(0);
+  nav_defer_bringup(0, ahead, spare);
+  nav_wait_first_defer(ahead, spare, status);
+
+  // Make the spare ready right after a decision and wait for its swap
+  nav_read(ADDR_SHADOW_STATE, state_before);
+  nav_software_ready(spare);
+  swapped = 0;
+  for (int k = 0; k < 40 && !swapped; k++) begin
+    nav_read(ADDR_SHADOW_STATE, state);
+    swapped = state[16+spare] != state_before[16+spare];
+  end
+  if (!swapped) nav_fail($sformatf("spare %0d not swapped, SHADOW_STATE %08h", spare, state));
+
+  // Find the next decision, the first geo_valid at most 2048 samples before the boundary
+  boundary = ts_now_model() - (ts_now_model() - nav_frame_tag) % 64'd4096 + 64'd4096;
+  boundary_cycle = longint'(cyc_now()) + longint'(boundary - ts_now_model());
+  decision = nav_next_geo_valid(boundary_cycle - 2048 - 1);
+  $display("[%0d] nav: boundary %0d in cycle %0d, decision at the geo_valid of cycle %0d",
+           cyc_now(), boundary, boundary_cycle, decision);
+
+  // Fill the queue with loads that apply after the boundary, topping it up until the decision
+  nav_wait_until(decision - 900);
+  pushes = 0;
+  while (longint'(cyc_now()) < decision - 120) begin
+    reg_read(ADDR_SEQ_STATUS, seq);
+    if (seq[4:0] == 5'd16) continue;
+    push_command(KIND_NCO, ahead, 0, boundary + 64'd1000 + 64'(pushes), 32'd0, 32'd0, resp);
+    pushes++;
+  end
+  reg_read(ADDR_SEQ_STATUS, seq);
+  $display("[%0d] nav: %0d loads pushed, SEQ_STATUS %08h", cyc_now(), pushes, seq);
+  if (seq[4:0] != 5'd16) nav_fail($sformatf("queue not full before the decision, %08h", seq));
+  reg_write(ADDR_INT_STAT, (32'd1 << NAV_IRQ_DEFER) | (32'd1 << IRQ_QFULL));
+
+  // Expect a deferral with a ready spare
+  nav_wait_until(boundary_cycle + 600);
+  nav_read(NAV_HO_STATUS, status);
+  $display("[%0d] nav: HO_STATUS %08h after the refused map", cyc_now(), status);
+  if (status[15:8] != 8'd2 || status[1:0] != 2'(ahead) || status[28] !== 1'b0)
+    nav_fail($sformatf("HO_STATUS %08h, expected a second deferral and no handover", status));
+  nav_expect_int(NAV_IRQ_DEFER, 1, "after the refused map");
+  nav_expect_int(IRQ_QFULL, 1, "after the refused map");
+
+  // Expect the handover a frame later, once the loads have left the queue
+  nav_wait_frame_offset(4096, 600);
+  nav_read(NAV_HO_STATUS, status);
+  $display("[%0d] nav: HO_STATUS %08h a frame later", cyc_now(), status);
+  if (status[1:0] != 2'(spare) || status[3:2] != 2'(ahead) || status[15:8] != 8'd0)
+    nav_fail($sformatf("HO_STATUS %08h, expected the handover to beam %0d", status, spare));
+  nav_expect_int(NAV_IRQ_HO_DONE, 1, "after the handover");
+  wait_cycles(500);
 endtask
 
 // Residual frequency through zero Doppler: 350 km/h, mast 5 m off the track, 28 GHz, 0 dB
@@ -679,6 +1356,10 @@ task automatic nav_test_mast_pass(input int window_cycles, input int frame_len);
   nav_start();
   speed  = 350.0 / 3.6;
   cycle0 = cyc_now() + 64'(window_cycles / 2) + 64'(6 * frame_len);
+
+  // Raise the watchdog to the end of the window plus one frame, for the long runs only
+  if (max_cycles < cycle0 + 64'(window_cycles / 2) + 64'(frame_len))
+    max_cycles = cycle0 + 64'(window_cycles / 2) + 64'(frame_len);
 
   // Mast 3 at 300 m, the train reaching its closest approach at cycle0
   elem_plane_clear();
@@ -745,6 +1426,9 @@ task automatic run_nav_test(input string name, output bit found);
     "nav_handover": nav_test_handover();
     "nav_handover_swap": nav_test_handover_swap();
     "nav_contention": nav_test_contention();
+    "nav_defer": nav_test_defer();
+    "nav_defer_refused": nav_test_defer_refused();
+    "nav_vel_alarm": nav_test_vel_alarm();
     "nav_mast_pass": nav_test_mast_pass(80000, 20000);
     "nav_mast_pass_long": nav_test_mast_pass(2000000, 400000);
     default: found = 0;

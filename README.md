@@ -82,7 +82,7 @@ page in `tools/`.
 | Clock, ASAP7 slow corner, default build | 400 MHz | layout estimate met by 25 ps; the netlist timed with ideal clocks and no buffering misses by 425.6 ps (correlator element scaling) | `make synth` (before the coefficient copies beside the multipliers) |
 | Size, default build | | 2,915,087 cells, 487,094 registers, 29 RAM macros, 475,725 um2 | `make synth` (same run) |
 | Deliberate one-line faults | 48 drawn | 39 caught, 1 proved equivalent, 1 waived, 7 not yet caught | `make mutants` |
-| Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 0.55 Hz rms (4 elements, 3 beams, 1 tap, frames of 20,000 samples, 80,000-sample window at closest approach, exact mast table) | `make test` (`nav_mast_pass`) |
+| Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 3.24 Hz rms (4 elements, 3 beams, 1 tap, frames of 20,000 samples, 80,000-sample window at closest approach, exact mast table) | `make test` (`nav_mast_pass`) |
 
 The residual-frequency run uses a reduced build and short frames so that it
 fits CI. The default build with 1 ms frames over a 5 ms window (about 4.4
