@@ -2,6 +2,8 @@
 
 # Simulator: compile and run a testbench in one step
 SIM_RUN ?= poppy sim
+# Compile only, to find out whether a changed copy of the RTL builds
+SIM_BUILD ?= poppy sim --lint-only
 # Random start state of the design's registers, SEED substituted by the runner
 SIM_RINIT ?= --two-state=random:{seed} --two-state-module lsbf_top
 # The same for a unit bench, MODULE substituted by the make target
