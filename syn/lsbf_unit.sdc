@@ -5,6 +5,11 @@ set port_delay 250
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Synthesis builds every path to its own layout estimate and trades the rest
+# for area, so products and wide sums come out just fast enough. A setup margin
+# of 300 ps keeps room for clock skew and for the buffering that placement adds.
+set_clock_uncertainty -setup 300 [get_clocks clk]
+
 # Unit ports are driven and loaded by registers of neighbouring units
 set unit_inputs {}
 foreach port [all_inputs] {
