@@ -667,9 +667,13 @@ Handover scheduler
 Doppler tracker
 ~~~~~~~~~~~~~~~
 
-- The tracker reads ``load_pending``, ``load_delta`` (held from the start of
-  the load), ``beam_mast`` and ``beam_mast_valid`` from the scheduler and
-  ``ctrl_auto``. Its settings come from ``lsbf_regs_ho``.
+- The tracker reads ``load_pending``, ``load_delta``, ``beam_mast`` and
+  ``beam_mast_valid`` from the scheduler and ``ctrl_auto``. Its settings come
+  from ``lsbf_regs_ho``. The time base forms ``load_delta`` in two halves
+  after the ``frame_sync`` that starts a load, so it holds the load's shift
+  from the third cycle of the load until the next load starts. The tracker
+  reads it only at ``load_done``, and moves its loop times and the time of
+  the last prediction by it in two halves, the upper half one cycle later.
 - It does not use ``phi_meas2``, because ``resid_freq`` already holds the
   phase difference of the two sequences, nor the geometry's ``geo_ts``. The
   prediction is taken to refer to the ``geo_valid`` cycle, which keeps a

@@ -266,10 +266,14 @@ module lsbf_coef_gen #(
   // Run settings
   reg [DIR_W-1:0] run_u_reg;
   reg [DIR_W-1:0] run_v_reg;
-  reg [CARRIER_W-1:0] run_carrier_reg;
+  // The carriers are registered twice and the sample rate ratio three
+  // times, once for each part of the path in the steering multipliers
+  (* keep *) reg [CARRIER_W-1:0] run_carrier_reg;
+  (* keep *) reg [CARRIER_W-1:0] run_carrier_copy_reg;
   reg [DIR_W-1:0] old_u_reg;
   reg [DIR_W-1:0] old_v_reg;
-  reg [CARRIER_W-1:0] old_carrier_reg;
+  (* keep *) reg [CARRIER_W-1:0] old_carrier_reg;
+  (* keep *) reg [CARRIER_W-1:0] old_carrier_copy_reg;
   reg [ANGLE_W-1:0] run_rot_reg;
   reg [ANGLE_W-1:0] channel_arg_reg;
 
@@ -401,11 +405,15 @@ module lsbf_coef_gen #(
   // Register the element's position and the static settings
   reg [POS_W-1:0] pos_x_reg;
   reg [POS_W-1:0] pos_y_reg;
-  reg [`LSBF_FS_REF_W-1:0] fs_ref_reg;
+  (* keep *) reg [`LSBF_FS_REF_W-1:0] fs_ref_reg;
+  (* keep *) reg [`LSBF_FS_REF_W-1:0] fs_ref_copy_reg;
+  (* keep *) reg [`LSBF_FS_REF_W-1:0] fs_ref_third_reg;
   reg [`LSBF_TX_LEVEL_W-1:0] tx_level_reg;
 
   always @(posedge clk) begin
     fs_ref_reg <= fs_ref;
+    fs_ref_copy_reg <= fs_ref;
+    fs_ref_third_reg <= fs_ref;
     tx_level_reg <= tx_level;
     pos_x_reg <= pos_x_all[elem_at_issue];
     pos_y_reg <= pos_y_all[elem_at_issue];
@@ -417,24 +425,29 @@ module lsbf_coef_gen #(
   wire [16:0] delay;
 
   lsbf_coef_gen_geom u_geom (
-      .clk        (clk),
-      .pos_x      (pos_x_reg),
-      .pos_y      (pos_y_reg),
-      .u_new      (run_u_reg),
-      .v_new      (run_v_reg),
-      .carrier_new(run_carrier_reg),
-      .u_old      (old_u_reg),
-      .v_old      (old_v_reg),
-      .carrier_old(old_carrier_reg),
-      .fs_ref     (fs_ref_reg),
-      .phase_new  (phase_new),
-      .phase_old  (phase_old),
-      .delay      (delay)
+      .clk             (clk),
+      .pos_x           (pos_x_reg),
+      .pos_y           (pos_y_reg),
+      .u_new           (run_u_reg),
+      .v_new           (run_v_reg),
+      .carrier_new     (run_carrier_reg),
+      .carrier_new_copy(run_carrier_copy_reg),
+      .u_old           (old_u_reg),
+      .v_old           (old_v_reg),
+      .carrier_old     (old_carrier_reg),
+      .carrier_old_copy(old_carrier_copy_reg),
+      .fs_ref          (fs_ref_reg),
+      .fs_ref_copy     ({fs_ref_third_reg, fs_ref_copy_reg}),
+      .phase_new       (phase_new),
+      .phase_old       (phase_old),
+      .delay           (delay)
   );
 
   // Lagrange taps, aligned with the rotated weights
   wire [LTAP_W-1:0] tap_value;
-  wire [LTAP_W-1:0] tap_at_rot;
+  wire [LTAP_W-1:0] tap_before_rot;
+  (* keep *)reg  [LTAP_W-1:0] tap_at_rot;
+  (* keep *)reg  [LTAP_W-1:0] tap_im_at_rot;
   wire [LTAP_W-1:0] tap_at_coef_value;
 
   lsbf_lagrange #(
@@ -448,14 +461,20 @@ module lsbf_coef_gen #(
 
   lsbf_delay #(
       .WIDTH(LTAP_W),
-      .DEPTH(ST_ROT - ST_LAG),
+      .DEPTH(ST_ROT - ST_LAG - 1),
       .RESET(0)
   ) u_tap_align (
       .clk     (clk),
       .rst_n   (1'b1),
       .in_data (tap_value),
-      .out_data(tap_at_rot)
+      .out_data(tap_before_rot)
   );
+
+  // Register the last alignment stage once for each scaling multiplier
+  always @(posedge clk) begin
+    tap_at_rot    <= tap_before_rot;
+    tap_im_at_rot <= tap_before_rot;
+  end
 
   lsbf_delay #(
       .WIDTH(LTAP_W),
@@ -541,10 +560,16 @@ module lsbf_coef_gen #(
   end
 
   // Correlate the weights with the channel vector
-  reg [V_W-1:0] mac_a_re_reg;
-  reg [V_W-1:0] mac_a_im_reg;
-  reg [MANT_W-1:0] mac_h_re_reg;
-  reg [MANT_W-1:0] mac_h_im_reg;
+  // Each operand is registered once for each of the two multipliers that
+  // read it, so no operand register drives both.
+  (* keep *) reg [V_W-1:0] mac_a_re_reg;
+  (* keep *) reg [V_W-1:0] mac_a_im_reg;
+  (* keep *) reg [MANT_W-1:0] mac_h_re_reg;
+  (* keep *) reg [MANT_W-1:0] mac_h_im_reg;
+  (* keep *) reg [V_W-1:0] mac_a_re_copy_reg;
+  (* keep *) reg [V_W-1:0] mac_a_im_copy_reg;
+  (* keep *) reg [MANT_W-1:0] mac_h_re_copy_reg;
+  (* keep *) reg [MANT_W-1:0] mac_h_im_copy_reg;
   wire signed [V_W-1:0] weight_rot_re = {
     {(V_W - MANT_W) {weight_at_rot[MANT_W-1]}}, weight_at_rot[MANT_W-1:0]
   };
@@ -554,14 +579,20 @@ module lsbf_coef_gen #(
 
   always @(posedge clk) begin
     if (run_steer_reg) begin
-      mac_a_re_reg <= v_re;
-      mac_a_im_reg <= v_im;
+      mac_a_re_reg      <= v_re;
+      mac_a_im_reg      <= v_im;
+      mac_a_re_copy_reg <= v_re;
+      mac_a_im_copy_reg <= v_im;
     end else begin
-      mac_a_re_reg <= weight_rot_re;
-      mac_a_im_reg <= -weight_rot_im;
+      mac_a_re_reg      <= weight_rot_re;
+      mac_a_im_reg      <= -weight_rot_im;
+      mac_a_re_copy_reg <= weight_rot_re;
+      mac_a_im_copy_reg <= -weight_rot_im;
     end
-    mac_h_re_reg <= channel_at_rot[MANT_W-1:0];
-    mac_h_im_reg <= channel_at_rot[MANT_CPLX_W-1:MANT_W];
+    mac_h_re_reg      <= channel_at_rot[MANT_W-1:0];
+    mac_h_im_reg      <= channel_at_rot[MANT_CPLX_W-1:MANT_W];
+    mac_h_re_copy_reg <= channel_at_rot[MANT_W-1:0];
+    mac_h_im_copy_reg <= channel_at_rot[MANT_CPLX_W-1:MANT_W];
   end
 
   // The channel phase needs far fewer bits than the products carry
@@ -577,9 +608,10 @@ module lsbf_coef_gen #(
       .B_W(MANT_W)
   ) u_mac_rr (
       .clk(clk),
-      .a  (mac_a_re_reg),
-      .b  (mac_h_re_reg),
-      .p  (prod_rr)
+      .a(mac_a_re_reg),
+      .b(mac_h_re_reg),
+      .b_copy(mac_h_re_reg),
+      .p(prod_rr)
   );
 
   lsbf_coef_gen_mul #(
@@ -587,9 +619,10 @@ module lsbf_coef_gen #(
       .B_W(MANT_W)
   ) u_mac_ii (
       .clk(clk),
-      .a  (mac_a_im_reg),
-      .b  (mac_h_im_reg),
-      .p  (prod_ii)
+      .a(mac_a_im_reg),
+      .b(mac_h_im_reg),
+      .b_copy(mac_h_im_reg),
+      .p(prod_ii)
   );
 
   lsbf_coef_gen_mul #(
@@ -597,9 +630,10 @@ module lsbf_coef_gen #(
       .B_W(MANT_W)
   ) u_mac_ri (
       .clk(clk),
-      .a  (mac_a_re_reg),
-      .b  (mac_h_im_reg),
-      .p  (prod_ri)
+      .a(mac_a_re_copy_reg),
+      .b(mac_h_im_copy_reg),
+      .b_copy(mac_h_im_copy_reg),
+      .p(prod_ri)
   );
 
   lsbf_coef_gen_mul #(
@@ -607,9 +641,10 @@ module lsbf_coef_gen #(
       .B_W(MANT_W)
   ) u_mac_ir (
       .clk(clk),
-      .a  (mac_a_im_reg),
-      .b  (mac_h_re_reg),
-      .p  (prod_ir)
+      .a(mac_a_im_copy_reg),
+      .b(mac_h_re_copy_reg),
+      .b_copy(mac_h_re_copy_reg),
+      .p(prod_ir)
   );
 
   reg signed [ACC_W-1:0] acc_rr_reg;
@@ -646,10 +681,28 @@ module lsbf_coef_gen #(
   wire [6:0] qh_top = leading_one({{(LOD_W - ACC_W) {1'b0}}, qh_bound});
   wire [6:0] qa_top = leading_one({{(LOD_W - ACC_W) {1'b0}}, qa_bound});
 
+  // Combine in halves, the upper half picked by the carry of the lower one
+  // Both upper results are kept apart, so synthesis cannot fold them back
+  // into one carry chain of ACC_W bits.
+  localparam ACC_LOW_W = ACC_W / 2;
+  localparam ACC_HIGH_W = ACC_W - ACC_LOW_W;
+
+  wire [ACC_LOW_W:0] qh_re_low = {1'b0, acc_rr_reg[ACC_LOW_W-1:0]} + {1'b0, ~acc_ii_reg[ACC_LOW_W-1:0]} +
+      1'b1;
+  (* keep *) wire [ACC_HIGH_W-1:0] qh_re_high = acc_rr_reg[ACC_W-1:ACC_LOW_W] +
+      ~acc_ii_reg[ACC_W-1:ACC_LOW_W];
+  (* keep *) wire [ACC_HIGH_W-1:0] qh_re_high_up = acc_rr_reg[ACC_W-1:ACC_LOW_W] +
+      ~acc_ii_reg[ACC_W-1:ACC_LOW_W] + 1'b1;
+  wire [ACC_LOW_W:0] qh_im_low = {1'b0, acc_ri_reg[ACC_LOW_W-1:0]} + {1'b0, acc_ir_reg[ACC_LOW_W-1:0]};
+  (* keep *) wire [ACC_HIGH_W-1:0] qh_im_high = acc_ri_reg[ACC_W-1:ACC_LOW_W] +
+      acc_ir_reg[ACC_W-1:ACC_LOW_W];
+  (* keep *) wire [ACC_HIGH_W-1:0] qh_im_high_up = acc_ri_reg[ACC_W-1:ACC_LOW_W] +
+      acc_ir_reg[ACC_W-1:ACC_LOW_W] + 1'b1;
+
   always @(posedge clk) begin
     if (state_reg == S_COMBINE) begin
-      qh_re_reg <= acc_rr_reg - acc_ii_reg;
-      qh_im_reg <= acc_ri_reg + acc_ir_reg;
+      qh_re_reg <= {qh_re_low[ACC_LOW_W] ? qh_re_high_up : qh_re_high, qh_re_low[ACC_LOW_W-1:0]};
+      qh_im_reg <= {qh_im_low[ACC_LOW_W] ? qh_im_high_up : qh_im_high, qh_im_low[ACC_LOW_W-1:0]};
       if (run_steer_reg) begin
         qa_wide_re_reg <= {{(ACC_W - 32) {1'b0}}, STEER_SUM};
         qa_wide_im_reg <= {ACC_W{1'b0}};
@@ -722,9 +775,10 @@ module lsbf_coef_gen #(
       .B_W(17)
   ) u_gain (
       .clk(clk),
-      .a  (gain_mag_reg),
-      .b  ({1'b0, GAIN_INV}),
-      .p  (gain_scaled)
+      .a(gain_mag_reg),
+      .b({1'b0, GAIN_INV}),
+      .b_copy({1'b0, GAIN_INV}),
+      .p(gain_scaled)
   );
 
   always @(posedge clk) begin
@@ -748,7 +802,8 @@ module lsbf_coef_gen #(
       .clear    (state_reg == S_IDLE),
       .v_re     (v_re),
       .v_im     (v_im),
-      .tap      (tap_at_rot),
+      .tap_re   (tap_at_rot),
+      .tap_im   (tap_im_at_rot),
       .peak_en  (peak_at_prod),
       .write_en (write_at_prod),
       .first_tap(tap_at_coef == 3'd0),
@@ -853,14 +908,17 @@ module lsbf_coef_gen #(
       run_u_reg <= dir_u[start_beam*DIR_W+:DIR_W];
       run_v_reg <= dir_v[start_beam*DIR_W+:DIR_W];
       run_carrier_reg <= carrier[start_beam*CARRIER_W+:CARRIER_W];
+      run_carrier_copy_reg <= carrier[start_beam*CARRIER_W+:CARRIER_W];
       if (start_train) begin
         old_u_reg <= dir_u[start_beam*DIR_W+:DIR_W];
         old_v_reg <= dir_v[start_beam*DIR_W+:DIR_W];
         old_carrier_reg <= carrier[start_beam*CARRIER_W+:CARRIER_W];
+        old_carrier_copy_reg <= carrier[start_beam*CARRIER_W+:CARRIER_W];
       end else begin
         old_u_reg <= start_held_u;
         old_v_reg <= start_held_v;
         old_carrier_reg <= start_held_carrier;
+        old_carrier_copy_reg <= start_held_carrier;
       end
       run_rot_reg <= start_held_rot;
     end else if (rot_take) begin

@@ -9,10 +9,13 @@ module lsbf_coef_gen_geom (
     input  wire [         `LSBF_DIR_W-1:0] u_new,
     input  wire [         `LSBF_DIR_W-1:0] v_new,
     input  wire [     `LSBF_CARRIER_W-1:0] carrier_new,
+    input  wire [     `LSBF_CARRIER_W-1:0] carrier_new_copy,
     input  wire [         `LSBF_DIR_W-1:0] u_old,
     input  wire [         `LSBF_DIR_W-1:0] v_old,
     input  wire [     `LSBF_CARRIER_W-1:0] carrier_old,
+    input  wire [     `LSBF_CARRIER_W-1:0] carrier_old_copy,
     input  wire [      `LSBF_FS_REF_W-1:0] fs_ref,
+    input  wire [    2*`LSBF_FS_REF_W-1:0] fs_ref_copy,
     output wire [`LSBF_CORDIC_ANGLE_W-1:0] phase_new,
     output wire [`LSBF_CORDIC_ANGLE_W-1:0] phase_old,
     output wire [                    16:0] delay
@@ -43,12 +46,18 @@ module lsbf_coef_gen_geom (
   end
 
   // Sum the path lengths, 2^-26 wavelengths
-  reg signed [PATH_W-1:0] path_new_reg;
+  // The new path is registered once for the phase and once for the delay,
+  // so no path register drives both multipliers.
+  wire signed [PATH_W-1:0] path_new_sum = {xu_new_reg[TERM_W-1], xu_new_reg} +
+      {yv_new_reg[TERM_W-1], yv_new_reg};
+  (* keep *) reg signed [PATH_W-1:0] path_new_reg;
+  (* keep *) reg signed [PATH_W-1:0] path_delay_reg;
   reg signed [PATH_W-1:0] path_old_reg;
 
   always @(posedge clk) begin
-    path_new_reg <= {xu_new_reg[TERM_W-1], xu_new_reg} + {yv_new_reg[TERM_W-1], yv_new_reg};
-    path_old_reg <= {xu_old_reg[TERM_W-1], xu_old_reg} + {yv_old_reg[TERM_W-1], yv_old_reg};
+    path_new_reg   <= path_new_sum;
+    path_delay_reg <= path_new_sum;
+    path_old_reg   <= {xu_old_reg[TERM_W-1], xu_old_reg} + {yv_old_reg[TERM_W-1], yv_old_reg};
   end
 
   // Scale by carrier and sample rate, rounding terms included
@@ -65,9 +74,10 @@ module lsbf_coef_gen_geom (
       .ROUND(15)
   ) u_phase_new (
       .clk(clk),
-      .a  (path_new_reg),
-      .b  ({1'b0, carrier_new}),
-      .p  (phase_new_prod)
+      .a(path_new_reg),
+      .b({1'b0, carrier_new}),
+      .b_copy({1'b0, carrier_new_copy}),
+      .p(phase_new_prod)
   );
 
   lsbf_coef_gen_mul #(
@@ -76,20 +86,23 @@ module lsbf_coef_gen_geom (
       .ROUND(15)
   ) u_phase_old (
       .clk(clk),
-      .a  (path_old_reg),
-      .b  ({1'b0, carrier_old}),
-      .p  (phase_old_prod)
+      .a(path_old_reg),
+      .b({1'b0, carrier_old}),
+      .b_copy({1'b0, carrier_old_copy}),
+      .p(phase_old_prod)
   );
 
   lsbf_coef_gen_mul #(
       .A_W  (PATH_W),
       .B_W  (FS_W + 1),
+      .SPLIT(3),
       .ROUND(33)
   ) u_delay (
       .clk(clk),
-      .a  (path_new_reg),
-      .b  ({1'b0, fs_ref}),
-      .p  (delay_prod)
+      .a(path_delay_reg),
+      .b({1'b0, fs_ref}),
+      .b_copy({1'b0, fs_ref_copy[FS_W+:FS_W], 1'b0, fs_ref_copy[0+:FS_W]}),
+      .p(delay_prod)
   );
 
   // Keep the turns modulo one and clamp the delay to half a sample

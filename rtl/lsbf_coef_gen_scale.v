@@ -9,7 +9,8 @@ module lsbf_coef_gen_scale #(
     input  wire                                clear,
     input  wire        [              V_W-1:0] v_re,
     input  wire        [              V_W-1:0] v_im,
-    input  wire        [     `LSBF_LTAP_W-1:0] tap,
+    input  wire        [     `LSBF_LTAP_W-1:0] tap_re,
+    input  wire        [     `LSBF_LTAP_W-1:0] tap_im,
     input  wire                                peak_en,
     input  wire                                write_en,
     input  wire                                first_tap,
@@ -53,9 +54,10 @@ module lsbf_coef_gen_scale #(
       .B_W(LTAP_W)
   ) u_tap_re (
       .clk(clk),
-      .a  (v_re),
-      .b  (tap),
-      .p  (prod_re)
+      .a(v_re),
+      .b(tap_re),
+      .b_copy(tap_re),
+      .p(prod_re)
   );
 
   lsbf_coef_gen_mul #(
@@ -63,9 +65,10 @@ module lsbf_coef_gen_scale #(
       .B_W(LTAP_W)
   ) u_tap_im (
       .clk(clk),
-      .a  (v_im),
-      .b  (tap),
-      .p  (prod_im)
+      .a(v_im),
+      .b(tap_im),
+      .b_copy(tap_im),
+      .p(prod_im)
   );
 
   // Find the largest part in the peak pass
@@ -155,9 +158,10 @@ module lsbf_coef_gen_scale #(
       .B_W(DC_W)
   ) u_square_re (
       .clk(clk),
-      .a  (dc_re_reg),
-      .b  (dc_re_reg),
-      .p  (square_re)
+      .a(dc_re_reg),
+      .b(dc_re_reg),
+      .b_copy(dc_re_reg),
+      .p(square_re)
   );
 
   lsbf_coef_gen_mul #(
@@ -165,17 +169,39 @@ module lsbf_coef_gen_scale #(
       .B_W(DC_W)
   ) u_square_im (
       .clk(clk),
-      .a  (dc_im_reg),
-      .b  (dc_im_reg),
-      .p  (square_im)
+      .a(dc_im_reg),
+      .b(dc_im_reg),
+      .b_copy(dc_im_reg),
+      .p(square_im)
   );
+
+  // Add both squares to the energy in carry-save form, then propagate in
+  // halves, the upper half picked by the carry of the lower one. Both upper
+  // sums are kept apart, so synthesis cannot fold them into one carry chain.
+  localparam ENERGY_LOW_W = ENERGY_W / 2;
+  localparam ENERGY_HIGH_W = ENERGY_W - ENERGY_LOW_W;
+
+  wire [ENERGY_W-1:0] square_re_wide = {{(ENERGY_W - SQ_W) {1'b0}}, square_re};
+  wire [ENERGY_W-1:0] square_im_wide = {{(ENERGY_W - SQ_W) {1'b0}}, square_im};
+  wire [ENERGY_W-1:0] energy_csa_sum = energy_reg ^ square_re_wide ^ square_im_wide;
+  wire [ENERGY_W-2:0] energy_csa_major = (energy_reg[ENERGY_W-2:0] & square_re_wide[ENERGY_W-2:0]) |
+      (energy_reg[ENERGY_W-2:0] & square_im_wide[ENERGY_W-2:0]) |
+      (square_re_wide[ENERGY_W-2:0] & square_im_wide[ENERGY_W-2:0]);
+  wire [ENERGY_W-1:0] energy_csa_carry = {energy_csa_major, 1'b0};
+  wire [ENERGY_LOW_W:0] energy_low = {1'b0, energy_csa_sum[ENERGY_LOW_W-1:0]} +
+      {1'b0, energy_csa_carry[ENERGY_LOW_W-1:0]};
+  (* keep *) wire [ENERGY_HIGH_W-1:0] energy_high = energy_csa_sum[ENERGY_W-1:ENERGY_LOW_W] +
+      energy_csa_carry[ENERGY_W-1:ENERGY_LOW_W];
+  (* keep *) wire [ENERGY_HIGH_W-1:0] energy_high_up = energy_csa_sum[ENERGY_W-1:ENERGY_LOW_W] +
+      energy_csa_carry[ENERGY_W-1:ENERGY_LOW_W] + 1'b1;
 
   always @(posedge clk) begin
     if (clear) begin
       energy_reg <= {ENERGY_W{1'b0}};
     end else if (elem_done) begin
-      energy_reg <= energy_reg + {{(ENERGY_W - SQ_W) {1'b0}}, square_re} +
-          {{(ENERGY_W - SQ_W) {1'b0}}, square_im};
+      energy_reg <= {
+        energy_low[ENERGY_LOW_W] ? energy_high_up : energy_high, energy_low[ENERGY_LOW_W-1:0]
+      };
     end
   end
 

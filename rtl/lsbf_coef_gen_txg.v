@@ -174,9 +174,10 @@ module lsbf_coef_gen_txg #(
       .ROUND(-1)
   ) u_sqrt_n (
       .clk(clk),
-      .a  ({1'b0, prod1_reg}),
-      .b  ({1'b0, SQRT_N}),
-      .p  (prod2)
+      .a({1'b0, prod1_reg}),
+      .b({1'b0, SQRT_N}),
+      .b_copy({1'b0, SQRT_N}),
+      .p(prod2)
   );
 
   always @(posedge clk) begin

@@ -46,6 +46,7 @@ module lsbf_geo_beam #(
   localparam GR_W = 32;
   localparam GRT_W = 31;
   localparam U_W = 32;
+  localparam ACC_LOW_W = (OP_W + 1) / 2;
 
   // Square of the CORDIC gain of the range stage, K^2 2^30
   localparam signed [Q_W-1:0] GAIN_SQ_Q30 = 33'sd2911793853;
@@ -375,7 +376,16 @@ module lsbf_geo_beam #(
   reg acc_valid_reg;
   reg [TAG_W-1:0] acc_tag_reg;
   reg signed [OP_W-1:0] acc_reg;
-  wire signed [OP_W:0] acc_wide = au_arr[term_tag] - term;
+  // Subtract in halves, the upper half picked by the borrow of the lower one
+  wire signed [OP_W:0] au_term = {au_arr[term_tag][OP_W-1], au_arr[term_tag]};
+  wire signed [OP_W:0] term_wide = {term[OP_W-1], term};
+  wire [ACC_LOW_W:0] acc_low = {1'b0, au_term[ACC_LOW_W-1:0]} - {1'b0, term_wide[ACC_LOW_W-1:0]};
+  (* keep *) wire [OP_W-ACC_LOW_W:0] acc_high = au_term[OP_W:ACC_LOW_W] - term_wide[OP_W:ACC_LOW_W];
+  (* keep *) wire [OP_W-ACC_LOW_W:0] acc_high_borrow = au_term[OP_W:ACC_LOW_W] -
+      term_wide[OP_W:ACC_LOW_W] - 1'b1;
+  wire signed [OP_W:0] acc_wide = {
+    acc_low[ACC_LOW_W] ? acc_high_borrow : acc_high, acc_low[ACC_LOW_W-1:0]
+  };
   wire rate_prod_valid;
   wire [TAG_W-1:0] rate_prod_tag;
   wire [OP_W+GRT_W-1:0] rate_product;
@@ -401,8 +411,8 @@ module lsbf_geo_beam #(
 
   always @(posedge clk) begin
     acc_tag_reg <= term_tag;
-    if (acc_wide > $signed({1'b0, OP_MAX})) acc_reg <= OP_MAX;
-    else if (acc_wide < $signed({1'b1, OP_MIN})) acc_reg <= OP_MIN;
+    // Saturate by the two top bits, the same test as a compare with the limits
+    if (acc_wide[OP_W] != acc_wide[OP_W-1]) acc_reg <= acc_wide[OP_W] ? OP_MIN : OP_MAX;
     else acc_reg <= acc_wide[OP_W-1:0];
   end
 

@@ -30,6 +30,7 @@ module lsbf_geo_extrap (
   localparam TAU_PROD_W = AGE_W + INV_W + 1;
   localparam WIDE_W = DATA_W + OP_W;
   localparam SQUARE_W = 2 * OP_W;
+  localparam POS_HALF = POS_W / 2;
   localparam VEL_SQ_W = 2 * DATA_W;
   localparam signed [OP_W-1:0] OP_MAX = {1'b0, {(OP_W - 1) {1'b1}}};
   localparam signed [DATA_W-1:0] DATA_MAX = {1'b0, {(DATA_W - 1) {1'b1}}};
@@ -104,9 +105,32 @@ module lsbf_geo_extrap (
   end
 
   // Add the linear terms
-  assign vel_ext_next = {{(POS_W - DATA_W - 8) {rec_vel[DATA_W-1]}}, rec_vel, 8'd0} +
-      {acc_tau[WIDE_W-1], acc_tau[WIDE_W-1:19]};
+  // Each add picks its upper half by the carry of the lower half. The upper
+  // sums are kept apart, so synthesis cannot fold them back into one carry
+  // chain of 48 bits.
+  wire [POS_W-1:0] vel_start = {{(POS_W - DATA_W - 8) {rec_vel[DATA_W-1]}}, rec_vel, 8'd0};
+  wire [POS_W-1:0] vel_step = {acc_tau[WIDE_W-1], acc_tau[WIDE_W-1:19]};
+  wire [POS_HALF:0] vel_low = {1'b0, vel_start[POS_HALF-1:0]} + {1'b0, vel_step[POS_HALF-1:0]};
+  (* keep *) wire [POS_HALF-1:0] vel_high_plain = vel_start[POS_W-1:POS_HALF] +
+      vel_step[POS_W-1:POS_HALF];
+  (* keep *) wire [POS_HALF-1:0] vel_high_up = vel_start[POS_W-1:POS_HALF] +
+      vel_step[POS_W-1:POS_HALF] + 1'b1;
+
+  wire [POS_W-1:0] pos_start = {{(POS_W - DATA_W - 14) {rec_pos[DATA_W-1]}}, rec_pos, 14'd0};
+  wire [POS_W-1:0] pos_step = {vel_tau[WIDE_W-1], vel_tau[WIDE_W-1:19]};
+  wire [POS_HALF:0] part_low = {1'b0, pos_start[POS_HALF-1:0]} + {1'b0, pos_step[POS_HALF-1:0]};
+  (* keep *) wire [POS_HALF-1:0] part_high_plain = pos_start[POS_W-1:POS_HALF] +
+      pos_step[POS_W-1:POS_HALF];
+  (* keep *) wire [POS_HALF-1:0] part_high_up = pos_start[POS_W-1:POS_HALF] +
+      pos_step[POS_W-1:POS_HALF] + 1'b1;
+
+  assign vel_ext_next   = {vel_low[POS_HALF] ? vel_high_up : vel_high_plain, vel_low[POS_HALF-1:0]};
   assign vel_floor_wide = $signed(vel_ext_next) >>> 8;
+
+  // The floored velocity fits its word when its bits above the word all copy
+  // its sign, which judges the limits without a wide compare
+  wire vel_fits = vel_floor_wide[POS_W-1:DATA_W-1] == {(POS_W - DATA_W + 1) {1'b0}} ||
+      vel_floor_wide[POS_W-1:DATA_W-1] == {(POS_W - DATA_W + 1) {1'b1}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -119,17 +143,16 @@ module lsbf_geo_extrap (
   // Hold the terms, because the shared multipliers go on to other steps
   always @(posedge clk) begin
     if (first_valid) begin
-      pos_partial_reg <= {{(POS_W - DATA_W - 14) {rec_pos[DATA_W-1]}}, rec_pos, 14'd0} +
-          {vel_tau[WIDE_W-1], vel_tau[WIDE_W-1:19]};
+      pos_partial_reg <= {
+        part_low[POS_HALF] ? part_high_up : part_high_plain, part_low[POS_HALF-1:0]
+      };
       vel_ext_reg <= vel_ext_next;
       if (tau_square[SQUARE_W-1:33] > {{(SQUARE_W - 33 - OP_W) {1'b0}}, OP_MAX})
         tau_square_reg <= OP_MAX;
       else tau_square_reg <= tau_square[33+:OP_W];
-      if (vel_floor_wide > $signed({{(POS_W - DATA_W) {1'b0}}, DATA_MAX}))
-        vel_floor_reg <= DATA_MAX;
-      else if (vel_floor_wide < $signed({{(POS_W - DATA_W) {1'b1}}, DATA_MIN}))
-        vel_floor_reg <= DATA_MIN;
-      else vel_floor_reg <= vel_floor_wide[DATA_W-1:0];
+      if (vel_fits) vel_floor_reg <= vel_floor_wide[DATA_W-1:0];
+      else if (vel_floor_wide[POS_W-1]) vel_floor_reg <= DATA_MIN;
+      else vel_floor_reg <= DATA_MAX;
     end
   end
 
@@ -154,6 +177,15 @@ module lsbf_geo_extrap (
   );
 
   // Add the quadratic term, the acceleration halved on the way
+  // The add selects its upper half by the carry of the lower half. Both
+  // upper sums are kept apart, so synthesis cannot fold them back into one
+  // carry chain of 48 bits.
+  wire [POS_HALF:0] pos_low = {1'b0, pos_partial_reg[POS_HALF-1:0]} +
+      {1'b0, acc_tau_square[14+:POS_HALF]};
+  (* keep *) wire [POS_HALF-1:0] pos_high_plain = pos_partial_reg[POS_W-1:POS_HALF] +
+      acc_tau_square[14+POS_HALF+:POS_W-POS_HALF];
+  (* keep *) wire [POS_HALF-1:0] pos_high_up = pos_partial_reg[POS_W-1:POS_HALF] +
+      acc_tau_square[14+POS_HALF+:POS_W-POS_HALF] + 1'b1;
   always @(posedge clk) begin
     if (!rst_n) begin
       done_reg <= 1'b0;
@@ -164,7 +196,7 @@ module lsbf_geo_extrap (
 
   always @(posedge clk) begin
     if (second_valid) begin
-      pos_ext_reg <= pos_partial_reg + acc_tau_square[14+:POS_W];
+      pos_ext_reg <= {pos_low[POS_HALF] ? pos_high_up : pos_high_plain, pos_low[POS_HALF-1:0]};
       if (vel_product[VEL_SQ_W-1:16] > {{(VEL_SQ_W - 16 - OP_W) {1'b0}}, OP_MAX})
         vel_square_reg <= OP_MAX;
       else vel_square_reg <= vel_product[16+:OP_W];

@@ -16,8 +16,8 @@ module lsbf_geo_mul_share #(
 );
 
   // The steps are spaced by the pipeline so that at most one requests in a
-  // cycle. Operands are registered after the select to keep the select out of
-  // the multiplier's first stage.
+  // cycle. The multiplier registers the selected operands before its first
+  // product stage.
   localparam OP_W = 34;
   localparam OP_IDX_W = N_OP > 1 ? $clog2(N_OP) : 1;
 
@@ -41,25 +41,8 @@ module lsbf_geo_mul_share #(
     end
   end
 
-  reg                      valid_reg;
-  reg [          OP_W-1:0] a_reg;
-  reg [          OP_W-1:0] b_reg;
-  reg [TAG_W+OP_IDX_W-1:0] tag_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      valid_reg <= 1'b0;
-    end else begin
-      valid_reg <= |req_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    a_reg   <= a_sel;
-    b_reg   <= b_sel;
-    tag_reg <= {op_sel, tag_sel};
-  end
-
+  wire                      sel_valid = |req_valid;
+  wire [TAG_W+OP_IDX_W-1:0] sel_tag = {op_sel, tag_sel};
   wire                      mul_valid;
   wire [TAG_W+OP_IDX_W-1:0] mul_tag;
   wire [        2*OP_W-1:0] mul_product;
@@ -71,10 +54,10 @@ module lsbf_geo_mul_share #(
   ) u_mul (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (valid_reg),
-      .in_tag     (tag_reg),
-      .in_a       (a_reg),
-      .in_b       (b_reg),
+      .in_valid   (sel_valid),
+      .in_tag     (sel_tag),
+      .in_a       (a_sel),
+      .in_b       (b_sel),
       .out_valid  (mul_valid),
       .out_tag    (mul_tag),
       .out_product(mul_product)

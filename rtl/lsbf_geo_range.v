@@ -40,6 +40,7 @@ module lsbf_geo_range #(
   localparam RANGE_W = `LSBF_RANGE_W;
   localparam OFF_W = 24;
   localparam DX_W = POS_W + 1;
+  localparam DX_LOW_W = DX_W / 2;
   localparam MAG_W = POS_W;
   localparam EXP_W = 7;
   localparam MANT_LSB = DX_W - MANT_W;
@@ -93,18 +94,28 @@ module lsbf_geo_range #(
   end
 
   // Subtract the train from the mast
-  reg                    s1_valid_reg;
-  reg        [TAG_W-1:0] s1_tag_reg;
-  reg signed [ DX_W-1:0] s1_dx_reg;
-  reg signed [ DX_W-1:0] s1_y_reg;
-  reg signed [ DX_W-1:0] s1_h_reg;
+  reg s1_valid_reg;
+  reg [TAG_W-1:0] s1_tag_reg;
+  reg signed [DX_W-1:0] s1_dx_reg;
+  reg signed [DX_W-1:0] s1_y_reg;
+  reg signed [DX_W-1:0] s1_h_reg;
+
+  // The upper half of the difference is picked by the borrow of the lower
+  // half. Both upper differences are kept apart, so synthesis cannot fold
+  // them back into one borrow chain of 49 bits.
+  wire [DX_W-1:0] mast_x_wide = {{(DX_W - DATA_W - 14) {s0_x_reg[DATA_W-1]}}, s0_x_reg, 14'd0};
+  wire [DX_W-1:0] train_x_wide = {pos_ext[POS_W-1], pos_ext};
+  wire [DX_LOW_W:0] dx_low = {1'b0, mast_x_wide[DX_LOW_W-1:0]} - {1'b0, train_x_wide[DX_LOW_W-1:0]};
+  (* keep *) wire [DX_W-DX_LOW_W-1:0] dx_high = mast_x_wide[DX_W-1:DX_LOW_W] -
+      train_x_wide[DX_W-1:DX_LOW_W];
+  (* keep *) wire [DX_W-DX_LOW_W-1:0] dx_high_borrow = mast_x_wide[DX_W-1:DX_LOW_W] -
+      train_x_wide[DX_W-1:DX_LOW_W] - 1'b1;
 
   always @(posedge clk) begin
     s1_tag_reg <= s0_tag_reg;
-    s1_dx_reg  <= {{(DX_W - DATA_W - 14) {s0_x_reg[DATA_W-1]}}, s0_x_reg, 14'd0} -
-        {pos_ext[POS_W-1], pos_ext};
-    s1_y_reg <= {{(DX_W - OFF_W - 14) {s0_y_reg[OFF_W-1]}}, s0_y_reg, 14'd0};
-    s1_h_reg <= {{(DX_W - OFF_W - 14) {s0_h_reg[OFF_W-1]}}, s0_h_reg, 14'd0};
+    s1_dx_reg  <= {dx_low[DX_LOW_W] ? dx_high_borrow : dx_high, dx_low[DX_LOW_W-1:0]};
+    s1_y_reg   <= {{(DX_W - OFF_W - 14) {s0_y_reg[OFF_W-1]}}, s0_y_reg, 14'd0};
+    s1_h_reg   <= {{(DX_W - OFF_W - 14) {s0_h_reg[OFF_W-1]}}, s0_h_reg, 14'd0};
   end
 
   // Find the magnitude's leading one

@@ -116,9 +116,10 @@ module lsbf_lagrange #(
             .ROUND(15)
         ) u_mul (
             .clk(clk),
-            .a  (product_stage[j-1]),
-            .b  (factor_late),
-            .p  (product)
+            .a(product_stage[j-1]),
+            .b(factor_late),
+            .b_copy(factor_late),
+            .p(product)
         );
 
         assign product_stage[j] = product[16+T_W-1:16];

@@ -24,15 +24,26 @@ module lsbf_timebase (
   localparam LOAD_CNT_W = 5;
 
   localparam [LOAD_CNT_W-1:0] LOAD_JUMP_COUNT = D_LOAD - 1;
+  localparam HALF_W = TS_W / 2;
+  localparam QUARTER_W = HALF_W / 2;
+  localparam [HALF_W-1:0] HALF_ONES = {HALF_W{1'b1}};
+  localparam [HALF_W-1:0] HALF_LAST = {{(HALF_W - 1) {1'b1}}, 1'b0};
 
   reg  [      TS_W-1:0] now_reg;
   reg  [      TS_W-1:0] now_next;
+  reg                   low_full_reg;
+  reg                   low_full_next;
 
   reg                   load_pending_reg;
   reg                   load_done_reg;
   reg  [LOAD_CNT_W-1:0] load_count_reg;
+  reg  [      TS_W-1:0] load_value_reg;
+  reg  [      TS_W-1:0] load_base_reg;
+  reg  [           1:0] load_step_reg;
   reg  [      TS_W-1:0] load_target_reg;
   reg  [      TS_W-1:0] load_delta_reg;
+  reg                   target_carry_reg;
+  reg                   delta_borrow_reg;
 
   reg                   frame_boundary_reg;
   reg  [      TS_W-1:0] frame_last_reg;
@@ -45,29 +56,54 @@ module lsbf_timebase (
   wire                  load_jump;
   wire                  frame_periodic;
   wire                  boundary;
-  wire [      TS_W-1:0] frame_len_wide;
+  (* keep *)wire [    HALF_W-1:0] now_high_up;
+  (* keep *)wire [    HALF_W-1:0] load_high_up;
+  (* keep *)wire [    HALF_W-1:0] last_high_up;
+  (* keep *)wire [      HALF_W:0] now_low_len;
+  (* keep *)wire [      HALF_W:0] load_low_len;
+  (* keep *)wire [      HALF_W:0] last_low_len;
+  // Only the carries of the copies are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  (* keep *)wire [      HALF_W:0] now_low_carry;
+  (* keep *)wire [      HALF_W:0] load_low_carry;
+  (* keep *)wire [      HALF_W:0] last_low_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [      HALF_W:0] target_low;
+  wire [      HALF_W:0] delta_low;
+  (* keep *)wire [      TS_W-1:0] next_after_now;
+  (* keep *)wire [      TS_W-1:0] next_after_load;
+  (* keep *)wire [      TS_W-1:0] next_after_last;
 
   // Decode the frame sync and the armed load
   // A sync that arrives while a load is pending is dropped entirely, so it
   // neither loads nor marks a boundary.
-  assign sync_taken = frame_sync && !load_pending_reg;
-  assign load_start = sync_taken && load_arm;
-  assign load_jump  = load_pending_reg && (load_count_reg == LOAD_JUMP_COUNT);
+  assign sync_taken  = frame_sync && !load_pending_reg;
+  assign load_start  = sync_taken && load_arm;
+  assign load_jump   = load_pending_reg && (load_count_reg == LOAD_JUMP_COUNT);
 
   // Step the timestamp, jumping to the loaded value after D_LOAD cycles
+  // The count runs in two halves. The carry into the upper half is decided a
+  // cycle ahead, so no carry runs across all 64 bits in one cycle.
+  assign now_high_up = now_reg[TS_W-1:HALF_W] + 1'b1;
+
   always @(*) begin
     if (load_jump) begin
-      now_next = load_target_reg;
+      now_next      = load_target_reg;
+      low_full_next = load_target_reg[HALF_W-1:0] == HALF_ONES;
     end else begin
-      now_next = now_reg + 1'b1;
+      now_next[HALF_W-1:0] = now_reg[HALF_W-1:0] + 1'b1;
+      now_next[TS_W-1:HALF_W] = low_full_reg ? now_high_up : now_reg[TS_W-1:HALF_W];
+      low_full_next = now_reg[HALF_W-1:0] == HALF_LAST;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      now_reg <= {TS_W{1'b0}};
+      now_reg      <= {TS_W{1'b0}};
+      low_full_reg <= 1'b0;
     end else begin
-      now_reg <= now_next;
+      now_reg      <= now_next;
+      low_full_reg <= low_full_next;
     end
   end
 
@@ -90,14 +126,45 @@ module lsbf_timebase (
     end
   end
 
-  // Capture the target and the shift of the old time base at the sync
+  // Capture the loaded value and the old time at the sync
+  always @(posedge clk) begin
+    if (load_start) begin
+      load_value_reg <= cfg_load_value;
+      load_base_reg  <= now_reg;
+    end
+  end
+
+  // Form the target and the shift of the old time base in halves
+  // The lower halves follow in the cycle after the sync and the upper halves
+  // one cycle later, long before the jump and before the tracker reads the
+  // shift at the end of the load.
+  assign target_low = {1'b0, load_value_reg[HALF_W-1:0]} + D_LOAD;
+  assign delta_low  = {1'b0, load_value_reg[HALF_W-1:0]} - {1'b0, load_base_reg[HALF_W-1:0]};
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      load_target_reg <= {TS_W{1'b0}};
-      load_delta_reg  <= {TS_W{1'b0}};
-    end else if (load_start) begin
-      load_target_reg <= cfg_load_value + D_LOAD;
-      load_delta_reg  <= cfg_load_value - now_reg;
+      load_step_reg <= 2'b00;
+    end else begin
+      load_step_reg <= {load_step_reg[0], load_start};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_target_reg  <= {TS_W{1'b0}};
+      load_delta_reg   <= {TS_W{1'b0}};
+      target_carry_reg <= 1'b0;
+      delta_borrow_reg <= 1'b0;
+    end else if (load_step_reg[0]) begin
+      load_target_reg[HALF_W-1:0] <= target_low[HALF_W-1:0];
+      load_delta_reg[HALF_W-1:0] <= delta_low[HALF_W-1:0];
+      target_carry_reg <= target_low[HALF_W];
+      delta_borrow_reg <= delta_low[HALF_W];
+    end else if (load_step_reg[1]) begin
+      load_target_reg[TS_W-1:HALF_W] <= load_value_reg[TS_W-1:HALF_W] +
+          {{(HALF_W - 1) {1'b0}}, target_carry_reg};
+      load_delta_reg[TS_W-1:HALF_W] <= load_value_reg[TS_W-1:HALF_W] -
+          load_base_reg[TS_W-1:HALF_W] - {{(HALF_W - 1) {1'b0}}, delta_borrow_reg};
     end
   end
 
@@ -105,10 +172,42 @@ module lsbf_timebase (
   // No boundary is marked while a load is pending. The boundary of an armed
   // sync is TS_LOAD, so from the next cycle the frame registers already hold
   // the new time base.
-  assign frame_len_wide = {{(TS_W - LEN_W) {1'b0}}, cfg_frame_len};
   assign frame_periodic = !load_pending_reg && (cfg_frame_len != {LEN_W{1'b0}}) &&
       (now_reg == frame_next_reg);
   assign boundary = sync_taken || frame_periodic;
+
+  // Add the frame length to each base in halves
+  // The upper half is incremented beside the lower add and picked by its
+  // carry. The increments and sums are kept as nets, so synthesis can
+  // neither chain an increment behind the lower carry nor share one adder
+  // behind the boundary decode. A kept copy of each lower add carries into
+  // the top quarter, so no carry net drives the whole upper half.
+  assign now_low_len = {1'b0, now_reg[HALF_W-1:0]} + cfg_frame_len;
+  assign load_low_len = {1'b0, cfg_load_value[HALF_W-1:0]} + cfg_frame_len;
+  assign last_low_len = {1'b0, frame_last_reg[HALF_W-1:0]} + cfg_frame_len;
+  assign now_low_carry = {1'b0, now_reg[HALF_W-1:0]} + cfg_frame_len;
+  assign load_low_carry = {1'b0, cfg_load_value[HALF_W-1:0]} + cfg_frame_len;
+  assign last_low_carry = {1'b0, frame_last_reg[HALF_W-1:0]} + cfg_frame_len;
+  assign load_high_up = cfg_load_value[TS_W-1:HALF_W] + 1'b1;
+  assign last_high_up = frame_last_reg[TS_W-1:HALF_W] + 1'b1;
+
+  assign next_after_now = {
+    now_low_carry[HALF_W] ? now_high_up[HALF_W-1:QUARTER_W] : now_reg[TS_W-1:TS_W-QUARTER_W],
+    now_low_len[HALF_W] ? now_high_up[QUARTER_W-1:0] : now_reg[HALF_W+:QUARTER_W],
+    now_low_len[HALF_W-1:0]
+  };
+  assign next_after_load = {
+    load_low_carry[HALF_W] ? load_high_up[HALF_W-1:QUARTER_W] :
+        cfg_load_value[TS_W-1:TS_W-QUARTER_W],
+    load_low_len[HALF_W] ? load_high_up[QUARTER_W-1:0] : cfg_load_value[HALF_W+:QUARTER_W],
+    load_low_len[HALF_W-1:0]
+  };
+  assign next_after_last = {
+    last_low_carry[HALF_W] ? last_high_up[HALF_W-1:QUARTER_W] :
+        frame_last_reg[TS_W-1:TS_W-QUARTER_W],
+    last_low_len[HALF_W] ? last_high_up[QUARTER_W-1:0] : frame_last_reg[HALF_W+:QUARTER_W],
+    last_low_len[HALF_W-1:0]
+  };
 
   // Move the last and next boundary
   always @(*) begin
@@ -116,12 +215,12 @@ module lsbf_timebase (
     frame_next_next = frame_next_reg;
     if (load_start) begin
       frame_last_next = cfg_load_value;
-      frame_next_next = cfg_load_value + frame_len_wide;
+      frame_next_next = next_after_load;
     end else if (boundary) begin
       frame_last_next = now_reg;
-      frame_next_next = now_reg + frame_len_wide;
+      frame_next_next = next_after_now;
     end else if (load_done_reg) begin
-      frame_next_next = frame_last_reg + frame_len_wide;
+      frame_next_next = next_after_last;
     end
   end
 

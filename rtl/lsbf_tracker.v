@@ -64,6 +64,8 @@ module lsbf_tracker #(
   localparam [TS_W-1:0] DT_MAX = (1 << DTW) - 1;
   localparam [GW-1:0] OFFSET_MIN = `LSBF_TRK_OFFSET_MIN;
   localparam [XW-1:0] ROUND_HALF = 1 << (FRAC - 1);
+  localparam SUM_LOW_W = XW / 2;
+  localparam SUM_HIGH_W = XW - SUM_LOW_W;
 
   // Job steps, one multiply issued per step
   localparam ST_W = 4;
@@ -132,6 +134,8 @@ module lsbf_tracker #(
   reg [AW*N_BEAM-1:0] acq_sum_reg;
   reg [NW*N_BEAM-1:0] acq_n_reg;
   reg [TS_W-1:0] t_geo_reg;
+  reg geo_carry_reg;
+  reg geo_high_reg;
   reg [N_BEAM-1:0] rebase_carry_reg;
   reg [N_BEAM-1:0] rebase_high_reg;
 
@@ -205,7 +209,12 @@ module lsbf_tracker #(
     detect_q_reg    <= pick(peak_detect, meas_beam);
   end
 
-  wire [TS_W-1:0] event_ts = event_now_reg + {{(TS_W - GW) {1'b0}}, offset_reg};
+  // Add the offset to the lower half and pick the upper half by its carry
+  wire [HALF:0] event_low = {1'b0, event_now_reg[HALF-1:0]} + {{(HALF + 1 - GW) {1'b0}}, offset_reg};
+  (* keep *) wire [HALF-1:0] event_high_up = event_now_reg[TS_W-1:HALF] + 1'b1;
+  wire [TS_W-1:0] event_ts = {
+    event_low[HALF] ? event_high_up : event_now_reg[TS_W-1:HALF], event_low[HALF-1:0]
+  };
   wire grid_tick = grid_q_reg;
 
   reg [ST_W-1:0] step_reg;
@@ -228,7 +237,7 @@ module lsbf_tracker #(
   end
 
   wire job_start = step_reg == ST_IDLE && pick_any && !load_pending && !load_done &&
-      rebase_high_reg == {N_BEAM{1'b0}};
+      rebase_high_reg == {N_BEAM{1'b0}} && !geo_high_reg;
 
   always @(posedge clk) begin
     if (clear || load_done) begin
@@ -302,8 +311,19 @@ module lsbf_tracker #(
   end
 
   // Clamp the spans since the loop and the prediction refer
-  wire [TS_W-1:0] span_loop = job_ts_reg - job_t_int_reg;
-  wire [TS_W-1:0] span_geo = job_ts_reg - job_t_geo_reg;
+  // Each span is subtracted in halves, the upper half picked by the borrow of
+  // the lower one. The upper differences are kept apart, so synthesis cannot
+  // fold them back into one borrow chain of 64 bits.
+  wire [HALF:0] loop_low = {1'b0, job_ts_reg[HALF-1:0]} - {1'b0, job_t_int_reg[HALF-1:0]};
+  (* keep *) wire [HALF-1:0] loop_high = job_ts_reg[TS_W-1:HALF] - job_t_int_reg[TS_W-1:HALF];
+  (* keep *) wire [HALF-1:0] loop_high_borrow = job_ts_reg[TS_W-1:HALF] -
+      job_t_int_reg[TS_W-1:HALF] - 1'b1;
+  wire [HALF:0] geo_low = {1'b0, job_ts_reg[HALF-1:0]} - {1'b0, job_t_geo_reg[HALF-1:0]};
+  (* keep *) wire [HALF-1:0] geo_high = job_ts_reg[TS_W-1:HALF] - job_t_geo_reg[TS_W-1:HALF];
+  (* keep *) wire [HALF-1:0] geo_high_borrow = job_ts_reg[TS_W-1:HALF] -
+      job_t_geo_reg[TS_W-1:HALF] - 1'b1;
+  wire [TS_W-1:0] span_loop = {loop_low[HALF] ? loop_high_borrow : loop_high, loop_low[HALF-1:0]};
+  wire [TS_W-1:0] span_geo = {geo_low[HALF] ? geo_high_borrow : geo_high, geo_low[HALF-1:0]};
   reg [DTW-1:0] dt_loop_reg;
   reg [DTW-1:0] dt_geo_reg;
 
@@ -416,17 +436,28 @@ module lsbf_tracker #(
   reg [XW-1:0] g_acc_reg;
   reg [RTW-1:0] r_new_reg;
   reg [XW-1:0] fp_new_reg;
-  reg [XW-1:0] f_sum_reg;
+  reg [SUM_HIGH_W-1:0] f_high_sum_reg;
+  reg [SUM_HIGH_W-1:0] f_high_carry_reg;
+  reg [SUM_LOW_W-FRAC:0] f_low_top_reg;
   reg [RTW-1:0] rate_out_reg;
   reg [FW-1:0] freq_out_reg;
 
   wire [RTW:0] out_rate_sum = {job_rate_reg[RTW-1], job_rate_reg} + {r_new_reg[RTW-1], r_new_reg};
   wire [RTW-1:0] out_rate_sat = (out_rate_sum[RTW] != out_rate_sum[RTW-1]) ?
       {out_rate_sum[RTW], {(RTW - 1) {!out_rate_sum[RTW]}}} : out_rate_sum[RTW-1:0];
+  // Add the loop terms to the prediction in carry-save form, then propagate
+  // the carries in two halves over ST_SUM and ST_FREQ
+  wire [XW-1:0] f_csa_sum = f_acc_reg ^ fp_new_reg ^ g_acc_reg;
+  wire [XW-2:0] f_csa_major = (f_acc_reg[XW-2:0] & fp_new_reg[XW-2:0]) |
+      (f_acc_reg[XW-2:0] & g_acc_reg[XW-2:0]) | (fp_new_reg[XW-2:0] & g_acc_reg[XW-2:0]);
+  wire [XW-1:0] f_csa_carry = {f_csa_major, 1'b0};
   // The fraction below the frequency word only carries into it
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [XW-1:0] f_out_ext = f_sum_reg + g_acc_reg;
+  wire [SUM_LOW_W:0] f_low_sum = {1'b0, f_csa_sum[SUM_LOW_W-1:0]} +
+      {1'b0, f_csa_carry[SUM_LOW_W-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [SUM_HIGH_W-1:0] f_high_sum = f_high_sum_reg + f_high_carry_reg +
+      {{(SUM_HIGH_W - 1) {1'b0}}, f_low_top_reg[SUM_LOW_W-FRAC]};
 
   always @(posedge clk) begin
     case (step_reg)
@@ -448,10 +479,12 @@ module lsbf_tracker #(
             (drop_prop_reg || acq_exit_reg) ? {XW{1'b0}} : job_f_prop_reg;
       end
       ST_SUM: begin
-        f_sum_reg    <= f_acc_reg + fp_new_reg;
-        rate_out_reg <= out_rate_sat;
+        f_high_sum_reg   <= f_csa_sum[XW-1:SUM_LOW_W];
+        f_high_carry_reg <= f_csa_carry[XW-1:SUM_LOW_W];
+        f_low_top_reg    <= f_low_sum[SUM_LOW_W:FRAC];
+        rate_out_reg     <= out_rate_sat;
       end
-      ST_FREQ:  freq_out_reg <= f_out_ext[XW-1:FRAC];
+      ST_FREQ:  freq_out_reg <= {f_high_sum, f_low_top_reg[SUM_LOW_W-FRAC-1:0]};
       default:  ;
     endcase
   end
@@ -511,13 +544,24 @@ module lsbf_tracker #(
   end
 
   // Keep the time of the prediction, which a control-plane reset leaves in place
+  // A load moves it in two halves like the loop times, and a prediction in
+  // the cycle of the upper half replaces it whole.
   always @(posedge clk) begin
     if (!rst_n) begin
       t_geo_reg <= {TS_W{1'b0}};
+      geo_carry_reg <= 1'b0;
+      geo_high_reg <= 1'b0;
     end else if (geo_valid) begin
       t_geo_reg <= ts_now;
+      geo_high_reg <= 1'b0;
     end else if (load_done) begin
-      t_geo_reg <= t_geo_reg + delta_reg;
+      {geo_carry_reg, t_geo_reg[HALF-1:0]} <= {1'b0, t_geo_reg[HALF-1:0]} +
+          {1'b0, delta_reg[HALF-1:0]};
+      geo_high_reg <= 1'b1;
+    end else if (geo_high_reg) begin
+      t_geo_reg[TS_W-1:HALF] <= t_geo_reg[TS_W-1:HALF] + delta_reg[TS_W-1:HALF] +
+          {{(HALF - 1) {1'b0}}, geo_carry_reg};
+      geo_high_reg <= 1'b0;
     end
   end
 

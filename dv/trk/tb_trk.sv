@@ -575,6 +575,14 @@ module tb_trk;
         run_len = 400000 * 120;
         measure_from = 400000 * 40;
       end
+      "trk_rate": begin
+        // Ramp the carrier down so the rate loop sees mostly negative phase errors
+        kr = 16'd2000;
+        carrier_offset = 150.0;
+        carrier_ramp = -1000.0;
+        run_len = 400000 * 400;
+        measure_from = 400000 * 100;
+      end
       "trk_ctlrst": begin
         carrier_offset = 1000.0;
         run_len = 400000 * 200;
