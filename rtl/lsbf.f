@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/lsbf_delay.v
 rtl/lsbf_cmul.v
+rtl/lsbf_cmul_copies.v
 rtl/lsbf_cordic.v
 rtl/lsbf_recip.v
 rtl/lsbf_ram_sp.v

@@ -36,12 +36,13 @@ module lsbf_ingest_lane (
   localparam DIFF_W = SAMPLE_W + 1;
   localparam PROD_W = DIFF_W + GAIN_W + 1;
   localparam RND_W = PROD_W - FRAC_W;
-  localparam CMUL_STAGES = 2;
+  localparam CMUL_STAGES = 3;
 
-  // Pipeline positions of the ingest stages
+  // Pipeline positions of the ingest stages, the multiplier's operand copies
+  // holding the DC-corrected sample at POS_DIFF
   localparam POS_IN = 1;
   localparam POS_DIFF = 2;
-  localparam POS_RND = POS_DIFF + CMUL_STAGES + 1;
+  localparam POS_RND = POS_IN + CMUL_STAGES + 1;
   localparam POS_Y = POS_RND + 1;
 
   localparam [SAMPLE_W-1:0] SAMPLE_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
@@ -59,8 +60,8 @@ module lsbf_ingest_lane (
   wire       [   POS_Y:POS_IN] valid_next;
 
   reg        [     CPLX_W-1:0] in_data_reg;
-  reg signed [     DIFF_W-1:0] diff_i_reg;
-  reg signed [     DIFF_W-1:0] diff_q_reg;
+  wire       [     DIFF_W-1:0] diff_i;
+  wire       [     DIFF_W-1:0] diff_q;
   // Bits below the rounding bit drop out of the result
   /* verilator lint_off UNUSEDSIGNAL */
   wire       [     PROD_W-1:0] prod_i;
@@ -108,10 +109,8 @@ module lsbf_ingest_lane (
   wire signed [    DC_W-1:0] dc_i = cfg_dc[DC_W-1:0];
   wire signed [    DC_W-1:0] dc_q = cfg_dc[2*DC_W-1:DC_W];
 
-  always @(posedge clk) begin
-    diff_i_reg <= {in_i[SAMPLE_W-1], in_i} - {dc_i[DC_W-1], dc_i};
-    diff_q_reg <= {in_q[SAMPLE_W-1], in_q} - {dc_q[DC_W-1], dc_q};
-  end
+  assign diff_i = {in_i[SAMPLE_W-1], in_i} - {dc_i[DC_W-1], dc_i};
+  assign diff_q = {in_q[SAMPLE_W-1], in_q} - {dc_q[DC_W-1], dc_q};
 
   // Detect full-scale input
   wire full_scale = (in_i == SAMPLE_MIN) || (in_i == SAMPLE_MAX) ||
@@ -119,14 +118,14 @@ module lsbf_ingest_lane (
   wire fs_hit = valid_next[POS_DIFF] & full_scale;
 
   // Apply complex gain
-  lsbf_cmul #(
+  lsbf_cmul_copies #(
       .A_W   (DIFF_W),
       .B_W   (GAIN_W),
       .STAGES(CMUL_STAGES)
   ) u_cmul (
       .clk (clk),
-      .a_re(diff_i_reg),
-      .a_im(diff_q_reg),
+      .a_re(diff_i),
+      .a_im(diff_q),
       .b_re(cfg_gain_i),
       .b_im(cfg_gain_q),
       .p_re(prod_i),

@@ -87,10 +87,6 @@ module lsbf_rotator #(
   genvar b;
   generate
     for (b = 0; b < N_BEAM; b = b + 1) begin : g_beam
-      reg  [    IN_W-1:0] z_i_reg;
-      reg  [    IN_W-1:0] z_q_reg;
-      reg  [SINCOS_W-1:0] cos_reg;
-      reg  [SINCOS_W-1:0] sin_reg;
       wire [  PROD_W-1:0] prod_i;
       wire [  PROD_W-1:0] prod_q;
       reg  [ ROUND_W-1:0] round_i_reg;
@@ -99,27 +95,19 @@ module lsbf_rotator #(
       reg  [SAMPLE_W-1:0] out_q_reg;
       reg                 sat_reg;
 
-      // Register the operands next to the multipliers
-      always @(posedge clk) begin
-        z_i_reg <= in_data[b*IN_CPLX_W+:IN_W];
-        z_q_reg <= in_data[b*IN_CPLX_W+IN_W+:IN_W];
-        cos_reg <= in_cos[b*SINCOS_W+:SINCOS_W];
-        sin_reg <= in_sin[b*SINCOS_W+:SINCOS_W];
-      end
-
-      // Multiply by the conjugate of (cos, sin)
+      // Multiply by the conjugate of (cos, sin), the operands registered next to each product
       // The multiplier forms a*b, so I and Q of z are swapped on the way in
       // and out: (zq + j zi)(C + j S) = (zq C - zi S) + j (zi C + zq S).
-      lsbf_cmul #(
+      lsbf_cmul_copies #(
           .A_W   (IN_W),
           .B_W   (SINCOS_W),
-          .STAGES(2)
+          .STAGES(3)
       ) u_cmul (
           .clk (clk),
-          .a_re(z_q_reg),
-          .a_im(z_i_reg),
-          .b_re(cos_reg),
-          .b_im(sin_reg),
+          .a_re(in_data[b*IN_CPLX_W+IN_W+:IN_W]),
+          .a_im(in_data[b*IN_CPLX_W+:IN_W]),
+          .b_re(in_cos[b*SINCOS_W+:SINCOS_W]),
+          .b_im(in_sin[b*SINCOS_W+:SINCOS_W]),
           .p_re(prod_q),
           .p_im(prod_i)
       );

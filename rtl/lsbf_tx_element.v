@@ -238,29 +238,29 @@ module lsbf_tx_element #(
   endgenerate
 
   // Saturate the element sample to the calibration input
-  reg [Z_W-1:0] z_reg[0:1];
+  reg [Z_W-1:0] z_sat[0:1];
   integer sat_part;
 
-  always @(posedge clk) begin
+  always @* begin
     for (sat_part = 0; sat_part < 2; sat_part = sat_part + 1) begin
-      if ($signed(beam_total[sat_part]) > Z_MAX) z_reg[sat_part] <= Z_MAX[Z_W-1:0];
-      else if ($signed(beam_total[sat_part]) < Z_MIN) z_reg[sat_part] <= Z_MIN[Z_W-1:0];
-      else z_reg[sat_part] <= beam_total[sat_part][Z_W-1:0];
+      if ($signed(beam_total[sat_part]) > Z_MAX) z_sat[sat_part] = Z_MAX[Z_W-1:0];
+      else if ($signed(beam_total[sat_part]) < Z_MIN) z_sat[sat_part] = Z_MIN[Z_W-1:0];
+      else z_sat[sat_part] = beam_total[sat_part][Z_W-1:0];
     end
   end
 
-  // Calibrate
+  // Calibrate, the sample and the coefficient registered next to each product
   wire [CAL_PROD_W-1:0] cal_re;
   wire [CAL_PROD_W-1:0] cal_im;
 
-  lsbf_cmul #(
+  lsbf_cmul_copies #(
       .A_W   (Z_W),
       .B_W   (CAL_W),
-      .STAGES(2)
+      .STAGES(3)
   ) u_cal (
       .clk (clk),
-      .a_re(z_reg[0]),
-      .a_im(z_reg[1]),
+      .a_re(z_sat[0]),
+      .a_im(z_sat[1]),
       .b_re(cal_i),
       .b_im(cal_q),
       .p_re(cal_re),

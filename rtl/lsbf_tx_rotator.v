@@ -43,35 +43,27 @@ module lsbf_tx_rotator #(
   generate
     for (b = 0; b < N_BEAM; b = b + 1) begin : g_beam
       wire [SINCOS_W-1:0] sin_in = nco_sin[b*SINCOS_W+:SINCOS_W];
-      reg  [SAMPLE_W-1:0] v_i_reg;
-      reg  [SAMPLE_W-1:0] v_q_reg;
-      reg  [SINCOS_W-1:0] cos_reg;
-      reg  [SINCOS_W-1:0] sin_reg;
+      wire [SINCOS_W-1:0] sin_used;
       wire [  PROD_W-1:0] prod_i;
       wire [  PROD_W-1:0] prod_q;
       wire [     U_W-1:0] u_i;
       wire [     U_W-1:0] u_q;
 
-      // Register the operands, negating sin for the conjugate rotation
+      // Negate sin for the conjugate rotation
       // The sine never reaches -2^17, so its negation fits.
-      always @(posedge clk) begin
-        v_i_reg <= v_late[b*CPLX_W+:SAMPLE_W];
-        v_q_reg <= v_late[b*CPLX_W+SAMPLE_W+:SAMPLE_W];
-        cos_reg <= nco_cos[b*SINCOS_W+:SINCOS_W];
-        sin_reg <= tx_conj[b] ? -sin_in : sin_in;
-      end
+      assign sin_used = tx_conj[b] ? -sin_in : sin_in;
 
-      // Multiply by (cos + j sin)
-      lsbf_cmul #(
+      // Multiply by (cos + j sin), the operands registered next to each product
+      lsbf_cmul_copies #(
           .A_W   (SAMPLE_W),
           .B_W   (SINCOS_W),
-          .STAGES(2)
+          .STAGES(3)
       ) u_cmul (
           .clk (clk),
-          .a_re(v_i_reg),
-          .a_im(v_q_reg),
-          .b_re(cos_reg),
-          .b_im(sin_reg),
+          .a_re(v_late[b*CPLX_W+:SAMPLE_W]),
+          .a_im(v_late[b*CPLX_W+SAMPLE_W+:SAMPLE_W]),
+          .b_re(nco_cos[b*SINCOS_W+:SINCOS_W]),
+          .b_im(sin_used),
           .p_re(prod_i),
           .p_im(prod_q)
       );

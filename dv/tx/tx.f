@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/lsbf_delay.v
 rtl/lsbf_cmul.v
+rtl/lsbf_cmul_copies.v
 rtl/lsbf_csa_tree.v
 rtl/lsbf_coef_bank.v
 rtl/lsbf_tx_input.v
