@@ -101,8 +101,8 @@ known issues.
      - Eight QR engines need 16,896 cycles at 32 elements, over 12,800.
      - medium
      - The engine count is derived from ``N_ELEM``.
-     - Solver testbench ``interleave`` at N = 4, 16, 23 and 32 (10,482 cycles
-       at 32), ``adapt_train`` with ``N_ELEM=32`` (12,257 cycles)
+     - Solver testbench ``interleave`` at N = 4, 16, 23 and 32 (10,379 cycles
+       at 32), ``adapt_train`` with ``N_ELEM=32`` (12,107 cycles)
    * - 11
      - The element path runs 17 cycles ahead of the beam path, so a training
        register of ``W`` lags held the wrong samples for the channel vector.

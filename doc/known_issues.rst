@@ -42,8 +42,8 @@ Targets with little margin
    * - Target
      - Detail
    * - Weights ready within 12,800 cycles at ``N_ELEM`` 32
-     - Measured 12,257 cycles (``adapt_train`` with ``N_ELEM=32``), 543
-       cycles of margin. The solver alone takes 10,482 of its 10,500-cycle
+     - Measured 12,107 cycles (``adapt_train`` with ``N_ELEM=32``), 693
+       cycles of margin. The solver alone takes 10,379 of its 10,500-cycle
        share at N=32.
    * - Residual frequency error in the default build
      - Measured only in a reduced build with an exact mast table
@@ -123,18 +123,24 @@ Weaknesses
      - A lane writing a snapshot row in the cycle the solver reads that beam
        would give the solver wrong data. The solver only reads a beam after
        its result is complete, and an assertion guards the case.
-   * - Module length
-     - ``lsbf_solver_solve`` has about 890 lines, above the split guideline.
    * - Area
      - The spreader (about 766,000 cells) and the four correlator lanes
        (about 800,000 cells, mostly 192 element multipliers per lane) are
        each larger than the whole receive path, so layout will go unit by
        unit.
-   * - RAM-sized arrays in registers
-     - The solver keeps ``vec_reg`` of its solves (8,448 bits) and the
-       snapshot buffer of its QR unit (6,144 bits) in registers, outside the
-       RAM wrappers, although they exceed the 4,096 bits above which arrays
-       map to macros.
+   * - RAM-sized array in registers
+     - The solves keep their vector store ``vec_reg`` (8,448 bits in the
+       default build) in registers, outside the RAM wrappers, although it
+       exceeds the 4,096 bits above which arrays map to macros. In one cycle
+       it takes up to ``2 + 2 LANES`` element reads and ``2 + LANES`` writes
+       from the lane and scale pipelines of different beams, and the report
+       of a beam reads all ``N_ELEM`` elements at once, so no 1R1W port fits
+       it as it stands. Behind wrappers it would need one bank per lane, a
+       copy of every bank for the scalar and numerator reads, the lane
+       update's read moved to the operand stage with forwarding between
+       updates of one element, and the report copying the weights over
+       ``N_ELEM`` cycles. The snapshot rows of the QR unit sit in one 1R1W
+       bank per engine, each 1,536 bits or fewer.
    * - Arrays of 68 entries
      - The solver's 1R1W banks of 68 and 136 entries are flip-flops indexed
        by a 7-bit address. The structural check warns that a read beyond the

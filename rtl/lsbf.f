@@ -14,6 +14,9 @@ rtl/lsbf_solver_qr.v
 rtl/lsbf_solver_scale.v
 rtl/lsbf_solver_final.v
 rtl/lsbf_solver_beam_seq.v
+rtl/lsbf_solver_arb.v
+rtl/lsbf_solver_lane.v
+rtl/lsbf_solver_divide.v
 rtl/lsbf_solver_solve.v
 rtl/lsbf_solver.v
 rtl/lsbf_timebase.v

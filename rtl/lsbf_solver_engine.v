@@ -16,7 +16,7 @@ module lsbf_solver_engine #(
     input wire [          TAG_W-1:0] op_tag,
     input wire [  $clog2(DEPTH)-1:0] op_raddr,
     input wire                       op_x_snap,
-    input wire [       2*MANT_W-1:0] op_snap_x,
+    input wire [       2*MANT_W-1:0] snap_rd_data,
     input wire [$clog2(2*DEPTH)-1:0] op_xaddr,
     input wire [             ITER:0] op_phase_dirs,
 
@@ -25,7 +25,7 @@ module lsbf_solver_engine #(
     output wire [TAG_W-1:0] ph_tag,
     output wire [   ITER:0] ph_dirs,
 
-    output wire [ TAG_W-1:0] gv_tag,
+    output wire [ TAG_W-1:0] gn_tag,
     input  wire [  ITER-1:0] gv_dirs,
     input  wire [MANT_W-1:0] gv_init_value,
 
@@ -60,7 +60,6 @@ module lsbf_solver_engine #(
   reg  [   TAG_W-1:0] s1_tag;
   reg  [  ADDR_W-1:0] s1_raddr;
   reg                 s1_x_snap;
-  reg  [2*MANT_W-1:0] s1_snap_x;
   reg  [      ITER:0] s1_phase_dirs;
 
   wire [2*MANT_W-1:0] xbank_rd_data;
@@ -79,7 +78,6 @@ module lsbf_solver_engine #(
     s1_tag        <= op_tag;
     s1_raddr      <= op_raddr;
     s1_x_snap     <= op_x_snap;
-    s1_snap_x     <= op_snap_x;
     s1_phase_dirs <= op_phase_dirs;
   end
 
@@ -119,7 +117,8 @@ module lsbf_solver_engine #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Phase step
-  wire [2*MANT_W-1:0] x_in = s1_x_snap ? s1_snap_x : xbank_rd_data;
+  // The snapshot entry arrives from its bank with the passed-on row
+  wire [2*MANT_W-1:0] x_in = s1_x_snap ? snap_rd_data : xbank_rd_data;
   wire [    XY_W-1:0] phase_x;
   wire [    XY_W-1:0] phase_y;
   wire [      ITER:0] phase_dirs;
@@ -242,7 +241,9 @@ module lsbf_solver_engine #(
   wire [MANT_W-1:0] r_im_in = gv_init || gv_boundary ? {MANT_W{1'b0}} :
       rbank_rd_data[2*MANT_W-1:MANT_W];
 
-  assign gv_tag = gv_side[ADDR_W+TAG_W-1:ADDR_W];
+  // The row's directions and the initial diagonal are looked up by the tag a
+  // cycle ahead, so they reach the rotation from registers
+  assign gn_tag = gain_side[ADDR_W+TAG_W-1:ADDR_W];
 
   wire [XY_W-1:0] re_x;
   wire [XY_W-1:0] re_y;

@@ -47,10 +47,37 @@ module lsbf_solver_final #(
     end
   endfunction
 
-  wire signed [9:0] wide_x_shift = {{3{in_x_shift[6]}}, in_x_shift};
-  wire signed [9:0] wide_y_shift = {{2{in_y_shift[7]}}, in_y_shift};
-  wire signed [9:0] wide_h_exp = {{2{in_h_exp[7]}}, in_h_exp};
-  wire signed [9:0] wide_u_lead = {{2{in_u_lead[7]}}, in_u_lead};
+  // Stage 0: take the beam's inputs, so that the beam choice does not reach
+  // the threshold multiplier
+  reg f0_valid;
+  reg [BEAM_W-1:0] f0_beam;
+  reg [Q_W-1:0] f0_q;
+  reg [`LSBF_EREF_W-1:0] f0_e_ref;
+  reg [`LSBF_QTH_W-1:0] f0_q_thresh;
+  reg signed [6:0] f0_x_shift;
+  reg signed [7:0] f0_y_shift;
+  reg [4:0] f0_u_shift;
+  reg signed [7:0] f0_u_lead;
+  reg signed [`LSBF_EXP_W-1:0] f0_h_exp;
+  reg f0_fault;
+
+  always @(posedge clk) begin
+    f0_beam     <= in_beam;
+    f0_q        <= in_q;
+    f0_e_ref    <= in_e_ref;
+    f0_q_thresh <= in_q_thresh;
+    f0_x_shift  <= in_x_shift;
+    f0_y_shift  <= in_y_shift;
+    f0_u_shift  <= in_u_shift;
+    f0_u_lead   <= in_u_lead;
+    f0_h_exp    <= in_h_exp;
+    f0_fault    <= in_fault || in_u_zero;
+  end
+
+  wire signed [9:0] wide_x_shift = {{3{f0_x_shift[6]}}, f0_x_shift};
+  wire signed [9:0] wide_y_shift = {{2{f0_y_shift[7]}}, f0_y_shift};
+  wire signed [9:0] wide_h_exp = {{2{f0_h_exp[7]}}, f0_h_exp};
+  wire signed [9:0] wide_u_lead = {{2{f0_u_lead[7]}}, f0_u_lead};
 
   // Stage 1: threshold product and the leading one of q
   reg f1_valid;
@@ -63,15 +90,15 @@ module lsbf_solver_final #(
   reg f1_fault;
 
   always @(posedge clk) begin
-    f1_beam <= in_beam;
-    f1_q <= in_q;
-    f1_threshold <= in_e_ref * in_q_thresh;
-    f1_q_lead <= lead128({{(128 - Q_W) {1'b0}}, in_q});
+    f1_beam <= f0_beam;
+    f1_q <= f0_q;
+    f1_threshold <= f0_e_ref * f0_q_thresh;
+    f1_q_lead <= lead128({{(128 - Q_W) {1'b0}}, f0_q});
     f1_q_scale <= 10'sd22 + 2 * wide_x_shift + 2 * wide_h_exp - 2 * wide_y_shift - Q_FRAC_S;
     f1_w_exp <= wide_u_lead + Q_FRAC_S + wide_y_shift - $signed(
-        {5'd0, in_u_shift}
+        {5'd0, f0_u_shift}
     ) - wide_h_exp - 10'sd21;
-    f1_fault <= in_fault || in_u_zero;
+    f1_fault <= f0_fault;
   end
 
   // Stage 2: align both sides
@@ -120,11 +147,13 @@ module lsbf_solver_final #(
 
   always @(posedge clk) begin
     if (!rst_n || ctl_rst) begin
+      f0_valid <= 1'b0;
       f1_valid <= 1'b0;
       f2_valid <= 1'b0;
       f3_valid <= 1'b0;
     end else begin
-      f1_valid <= in_valid;
+      f0_valid <= in_valid;
+      f1_valid <= f0_valid;
       f2_valid <= f1_valid;
       f3_valid <= f2_valid;
     end

@@ -53,6 +53,9 @@ module lsbf_solver_qr #(
   localparam CPLX_W = 2 * MANT_W;
   localparam SAMPLE_W = `LSBF_SAMPLE_W;
   localparam ENGINE_W = ENGINES > 1 ? $clog2(ENGINES) : 1;
+  localparam SNAP_DEPTH = 2 * N_BEAM;
+  localparam SNAP_ADDR_W = $clog2(SNAP_DEPTH);
+  localparam SNAP_WORD_W = ROW0_SLOTS * CPLX_W;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_LOAD = 2'd1;
@@ -166,6 +169,9 @@ module lsbf_solver_qr #(
   reg [BEAM_W-1:0] snap_beam_arrive;
   reg snap_par_pending;
   reg snap_par_arrive;
+  reg snap_take_reg;
+  reg [BEAM_W-1:0] snap_beam_take;
+  reg snap_par_take;
 
   genvar b;
   generate
@@ -256,9 +262,11 @@ module lsbf_solver_qr #(
     if (!rst_n) begin
       snap_pending_reg <= 1'b0;
       snap_arrive_reg  <= 1'b0;
+      snap_take_reg    <= 1'b0;
     end else begin
       snap_pending_reg <= snap_rd_en && !ctl_rst;
       snap_arrive_reg  <= snap_pending_reg;
+      snap_take_reg    <= snap_arrive_reg;
     end
   end
 
@@ -267,11 +275,14 @@ module lsbf_solver_qr #(
     snap_par_pending  <= prefetch_row[0];
     snap_beam_arrive  <= snap_beam_pending;
     snap_par_arrive   <= snap_par_pending;
+    snap_beam_take    <= snap_beam_arrive;
+    snap_par_take     <= snap_par_arrive;
   end
 
-  // Scale and conjugate the arriving row
-  reg [CPLX_W-1:0] snap_buf[0:N_BEAM-1][0:1][0:N-1];
-  wire signed [6:0] arrive_shift = shift_reg[snap_beam_arrive];
+  // Scale and conjugate the arriving row, a cycle after it is taken from
+  // the port, so that the conjugate and the rounding fall in different cycles
+  wire signed [6:0] arrive_shift = shift_reg[snap_beam_take];
+  wire [CPLX_W-1:0] arrive_x[0:N-1];
 
   // Only the low bits are kept: the shift bounds the scaled row by 2^22, so the
   // upper bits repeat the sign.
@@ -293,16 +304,33 @@ module lsbf_solver_qr #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  integer elem;
-  always @(posedge clk) begin
-    if (snap_arrive_reg) begin
-      for (elem = 0; elem < N; elem = elem + 1) begin
-        snap_buf[snap_beam_arrive][snap_par_arrive][elem] <= {
-          scale_sample(-{snap_rd_data[elem*32+31], snap_rd_data[elem*32+16+:16]}, arrive_shift),
-          scale_sample({snap_rd_data[elem*32+15], snap_rd_data[elem*32+:16]}, arrive_shift)
-        };
+  genvar c;
+  generate
+    for (c = 0; c < N; c = c + 1) begin : g_arrive
+      reg [SAMPLE_W:0] take_re_reg;
+      reg [SAMPLE_W:0] take_im_reg;
+
+      always @(posedge clk) begin
+        if (snap_arrive_reg) begin
+          take_re_reg <= {snap_rd_data[c*32+15], snap_rd_data[c*32+:16]};
+          take_im_reg <= -{snap_rd_data[c*32+31], snap_rd_data[c*32+16+:16]};
+        end
       end
+
+      assign arrive_x[c] = {
+        scale_sample(take_im_reg, arrive_shift), scale_sample(take_re_reg, arrive_shift)
+      };
     end
+  endgenerate
+
+  // Entry of the current row-0 slot in each engine's snapshot word, unused
+  // where row 0 fits in one slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [SLOT_W-1:0] snap_slot_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    snap_slot_reg <= slot_reg;
   end
 
   // Rotation directions of each beam, row and step parity
@@ -320,7 +348,7 @@ module lsbf_solver_qr #(
   wire [ENGINES-1:0] ph_boundary;
   wire [TAG_W-1:0] ph_tag[0:ENGINES-1];
   wire [ITER:0] ph_dirs[0:ENGINES-1];
-  wire [TAG_W-1:0] gv_tag[0:ENGINES-1];
+  wire [TAG_W-1:0] gn_tag[0:ENGINES-1];
   wire [ENGINES-1:0] res_valid;
   wire [ENGINES-1:0] res_boundary;
   wire [TAG_W-1:0] res_tag[0:ENGINES-1];
@@ -382,13 +410,70 @@ module lsbf_solver_qr #(
       wire x_par = boundary ? ~blk_par : blk_par;
       wire [ADDR_W-1:0] raddr = beam_base(blk_beam) + {{(ADDR_W - SLOT_W) {1'b0}}, slot_reg};
       wire [XADDR_W-1:0] xaddr = x_base(x_par, blk_beam) + {{(XADDR_W - SLOT_W) {1'b0}}, slot_reg};
-      wire [CPLX_W-1:0] snap_x = snap_buf[blk_beam][snap_index[0]][col];
+      // With one beam the beam bit of the word address is dropped
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [BEAM_W:0] snap_rd_word = {blk_beam, snap_index[0]};
+      wire [BEAM_W:0] snap_wr_word = {snap_beam_take, snap_par_take};
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [SNAP_WORD_W-1:0] snap_wr_data;
+      wire [SNAP_WORD_W-1:0] snap_rd_data_word;
+      wire [CPLX_W-1:0] snap_x;
+
+      // Keep the row-0 entries this engine takes, one per row-0 slot, for
+      // both step parities of every beam
+      for (a = 0; a < ROW0_SLOTS; a = a + 1) begin : g_snap_slot
+        localparam COLUMN = a * ENGINES + e;
+        if (COLUMN < N) begin : g_used
+          assign snap_wr_data[a*CPLX_W+:CPLX_W] = arrive_x[COLUMN];
+        end else begin : g_unused
+          assign snap_wr_data[a*CPLX_W+:CPLX_W] = {CPLX_W{1'b0}};
+        end
+      end
+
+      lsbf_ram_1r1w #(
+          .DEPTH(SNAP_DEPTH),
+          .WIDTH(SNAP_WORD_W)
+      ) u_snap_bank (
+          .clk    (clk),
+          .wr_en  (snap_take_reg && rst_n),
+          .wr_addr(snap_wr_word[SNAP_ADDR_W-1:0]),
+          .wr_data(snap_wr_data),
+          .rd_en  (op_valid && op_x_snap && rst_n),
+          .rd_addr(snap_rd_word[SNAP_ADDR_W-1:0]),
+          .rd_data(snap_rd_data_word)
+      );
+
+      // Pick the slot's entry, entry 0 outside the row-0 slots
+      if (ROW0_SLOTS > 1) begin : g_pick
+        reg [CPLX_W-1:0] snap_pick;
+        integer slot;
+
+        always @(*) begin
+          snap_pick = snap_rd_data_word[CPLX_W-1:0];
+          for (slot = 1; slot < ROW0_SLOTS; slot = slot + 1) begin
+            if (snap_slot_reg == slot[SLOT_W-1:0])
+              snap_pick = snap_rd_data_word[slot*CPLX_W+:CPLX_W];
+          end
+        end
+
+        assign snap_x = snap_pick;
+      end else begin : g_one
+        assign snap_x = snap_rd_data_word;
+      end
+
       wire [ITER:0] phase_dirs = dirs_phase[blk_beam][row][~blk_par];
 
-      wire [BEAM_W-1:0] gv_beam = gv_tag[e][TAG_W-1:TAG_W-BEAM_W];
-      wire [SLOT_W-1:0] gv_slot = gv_tag[e][SLOT_W:1];
-      wire gv_par = gv_tag[e][0];
-      wire [ITER-1:0] givens_dirs = dirs_givens[gv_beam][rom_row[gv_slot]][~gv_par];
+      // Look up the row's directions a cycle before the rotation takes them
+      wire [BEAM_W-1:0] gn_beam = gn_tag[e][TAG_W-1:TAG_W-BEAM_W];
+      wire [SLOT_W-1:0] gn_slot = gn_tag[e][SLOT_W:1];
+      wire gn_par = gn_tag[e][0];
+      reg [ITER-1:0] givens_dirs_reg;
+      reg [MANT_W-1:0] init_value_reg;
+
+      always @(posedge clk) begin
+        givens_dirs_reg <= dirs_givens[gn_beam][rom_row[gn_slot]][~gn_par];
+        init_value_reg  <= diag_reg[gn_beam];
+      end
 
       lsbf_solver_engine #(
           .MANT_W(MANT_W),
@@ -405,16 +490,16 @@ module lsbf_solver_qr #(
           .op_tag       ({blk_beam, slot_reg, blk_par}),
           .op_raddr     (raddr),
           .op_x_snap    (op_x_snap),
-          .op_snap_x    (snap_x),
+          .snap_rd_data (snap_x),
           .op_xaddr     (xaddr),
           .op_phase_dirs(phase_dirs),
           .ph_valid     (ph_valid[e]),
           .ph_boundary  (ph_boundary[e]),
           .ph_tag       (ph_tag[e]),
           .ph_dirs      (ph_dirs[e]),
-          .gv_tag       (gv_tag[e]),
-          .gv_dirs      (givens_dirs),
-          .gv_init_value(diag_reg[gv_beam]),
+          .gn_tag       (gn_tag[e]),
+          .gv_dirs      (givens_dirs_reg),
+          .gv_init_value(init_value_reg),
           .xw_en        (xw_en_reg[e]),
           .xw_addr      (xw_addr_reg[e]),
           .xw_data      (xw_data_reg[e]),

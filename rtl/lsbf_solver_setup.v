@@ -57,12 +57,13 @@ module lsbf_solver_setup #(
     s1_energy_lead <= lead48(in_energy);
   end
 
-  // Stage 2: normalized energy
+  // Stage 2: normalized energy and one plus the loading
   reg               s2_valid;
   reg  [       1:0] s2_beam;
   reg  [       5:0] s2_energy_lead;
   reg  [      23:0] s2_energy_norm;
   reg  [LOAD_W-1:0] s2_load;
+  reg  [      16:0] s2_one_plus_load;
 
   // Keep the leading bits of aligned values only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -70,25 +71,25 @@ module lsbf_solver_setup #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    s2_beam        <= s1_beam;
-    s2_energy_lead <= s1_energy_lead;
-    s2_energy_norm <= energy_aligned[E_W-1:E_W-24];
-    s2_load        <= s1_load;
+    s2_beam          <= s1_beam;
+    s2_energy_lead   <= s1_energy_lead;
+    s2_energy_norm   <= energy_aligned[E_W-1:E_W-24];
+    s2_load          <= s1_load;
+    s2_one_plus_load <= {1'b0, s1_load} + 17'd4096;
   end
 
   // Stage 3: products with the loading and with one plus the loading
-  wire [16:0] one_plus_load = {1'b0, s2_load} + 17'd4096;
-  reg         s3_valid;
-  reg  [ 1:0] s3_beam;
-  reg  [ 5:0] s3_energy_lead;
-  reg  [39:0] s3_product;
-  reg  [40:0] s3_bound;
+  reg        s3_valid;
+  reg [ 1:0] s3_beam;
+  reg [ 5:0] s3_energy_lead;
+  reg [39:0] s3_product;
+  reg [40:0] s3_bound;
 
   always @(posedge clk) begin
     s3_beam        <= s2_beam;
     s3_energy_lead <= s2_energy_lead;
     s3_product     <= s2_energy_norm * s2_load;
-    s3_bound       <= s2_energy_norm * one_plus_load;
+    s3_bound       <= s2_energy_norm * s2_one_plus_load;
   end
 
   // Stage 4: shift from the bound, normalize the loading product

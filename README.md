@@ -75,9 +75,9 @@ page in `tools/`.
 | Receive latency, element port to beam port | 48 cycles or fewer | 28 cycles on every sample of every build tested | `make test` (`rx_latency` and every test's checker) |
 | Transmit latency, beam port to element port | 48 cycles or fewer | 25 cycles on every sample of every build tested | `make test` (`tx_latency` and every test's checker) |
 | NCO and rotator SFDR, up to plus or minus 200 kHz | 90 dBc or more | 114.5 to 119.6 dBc | `make test` (`rx_sfdr_coherent`, `rx_sfdr_edge`) |
-| Last training sample to the fourth shadow ready, default build | 12,800 cycles or fewer | 8,939 cycles | `make test` (`adapt_train`) |
-| The same at `N_ELEM` 32 | 12,800 cycles or fewer | 12,257 cycles | `make test` (`adapt_train` with `N_ELEM=32`) |
-| Solver alone, four beams, first result request to last result | | 4,383 (N=4), 7,823 (N=16), 7,647 (N=23), 10,482 (N=32) cycles | `make units` (solver `interleave`) |
+| Last training sample to the fourth shadow ready, default build | 12,800 cycles or fewer | 8,867 cycles | `make test` (`adapt_train`) |
+| The same at `N_ELEM` 32 | 12,800 cycles or fewer | 12,107 cycles | `make test` (`adapt_train` with `N_ELEM=32`) |
+| Solver alone, four beams, first result request to last result | | 4,381 (N=4), 7,763 (N=16), 7,557 (N=23), 10,379 (N=32) cycles | `make units` (solver `interleave`) |
 | Output SINR against a float64 MVDR on the same snapshots and loading | within 0.5 dB on 95% of 200 scenarios | 200 of 200, largest difference 0.002 dB | `make sinr-full` (CI runs 24 with `make sinr`) |
 | Clock, ASAP7 slow corner, default build | 400 MHz | layout estimate met by 25 ps; the netlist timed with ideal clocks and no buffering misses by 425.6 ps (correlator element scaling) | `make synth` (before the coefficient copies beside the multipliers) |
 | Size, default build | | 2,915,087 cells, 487,094 registers, 29 RAM macros, 475,725 um2 | `make synth` (same run) |
