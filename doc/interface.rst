@@ -1653,20 +1653,20 @@ last part of the first sequence: the peak, ``DETECT``, the tracked lag,
      - Cycle (value of ``now``, no timestamp load in between)
    * - ``res_valid``
      - every result of the first sequence and the snapshots are complete
-     - the latest of ``T0 + lag + L + 2 N_ELEM + 20`` (channel vector),
-       ``T0 + L + 86`` (peak and phase) and ``T0 + 63 D + 21`` (last
+     - the latest of ``T0 + lag + L + 2 N_ELEM + 23`` (channel vector),
+       ``T0 + L + 89`` (peak and phase) and ``T0 + 63 D + 21`` (last
        snapshot)
    * - ``meas_valid``
      - both phases and the residual frequency are complete
-     - ``T0 + SP + L + 89``
+     - ``T0 + SP + L + 92``
 
 Each event of one kind is reported in its own cycle. When several lanes
 finish in the same cycle the lowest beam goes first and the others follow
 one cycle apart. The last element sample of the channel vector (tag
 ``T0 + lag + L - 1``) reaches the correlator when ``now`` is
 ``T0 + lag + L + 6``, and the last beam sample (tag ``T0 + L + 14``) when
-``now`` is ``T0 + L + 40``. The work after them takes ``2 N_ELEM + 14`` and
-46 cycles, so 46 cycles at 16 elements and 78 at 32. ``res_valid`` waits for
+``now`` is ``T0 + L + 40``. The work after them takes ``2 N_ELEM + 17`` and
+49 cycles, so 49 cycles at 16 elements and 81 at 32. ``res_valid`` waits for
 the last snapshot when ``63 D`` is longer.
 
 After ``rst_n`` every result reads 0 and the tracked lag is 0. A write to
@@ -1941,23 +1941,23 @@ the first ``res_valid`` to the last ``sol_valid``.
    * - 4
      - 1
      - 57
-     - 4,335
-     - 4,383
+     - 4,342
+     - 4,381
    * - 16
      - 8
      - 68
-     - 7,311
-     - 7,823
+     - 7,246
+     - 7,763
    * - 23
      - 32
      - 57
      -
-     - 7,647
+     - 7,557
    * - 32
      - 32
      - 68
-     - 9,951
-     - 10,482
+     - 9,912
+     - 10,379
 
 ``E`` is the smallest power of two not below ``N_ELEM (N_ELEM + 1) / 34``, so
 that each engine holds about 17 cells of every beam's triangle, and

@@ -83,6 +83,10 @@ Units
      - interrupt status, enables, force
    * - ``lsbf_cmul``
      - pipelined complex multiplier
+   * - ``lsbf_cmul_copies``
+     - pipelined complex multiplier that registers its own operands, one
+       copy for each real product, used where a sample or a setting would
+       otherwise drive the recoders of several products
    * - ``lsbf_delay``
      - fixed delay line
    * - ``lsbf_ram_sp``, ``lsbf_ram_1r1w``
@@ -94,7 +98,8 @@ Units
      - transmit path: readiness, inverse map, pre-rotation, spreading,
        transmit gain, calibration
    * - ``lsbf_correlator``, ``lsbf_corr_lane``, ``lsbf_corr_beam``,
-       ``lsbf_corr_elem``, ``lsbf_corr_snap``, ``lsbf_train_manual``
+       ``lsbf_corr_elem``, ``lsbf_corr_mac``, ``lsbf_corr_snap``,
+       ``lsbf_train_manual``
      - training RAM, one lane per beam (beam correlation, channel vector,
        snapshots, phases), manual window timer
    * - ``lsbf_solver`` and ``lsbf_solver_*``, ``lsbf_cordic_replay``
@@ -112,6 +117,15 @@ Units
      - per-beam acquisition and phase loop, NCO loads
    * - ``lsbf_regs_adapt``, ``lsbf_regs_nav``, ``lsbf_regs_ho``
      - register windows of the adaptive loop, navigation and handover
+
+The derotators, the ingest gain and the transmit calibration multiply
+through ``lsbf_cmul_copies``. Each operand copy drives the recoders of one
+product only, and ``GAIN_I``, ``GAIN_Q``, ``TX_CAL_I`` and ``TX_CAL_Q`` reach
+their multipliers through a register inside the unit instead of straight
+from the register block. The copies carry the ``keep`` attribute so that
+synthesis does not merge them. A new ``GAIN`` or ``TX_CAL`` value still
+reaches every sample that the static-setting rule of the interface
+specification names.
 
 Internal register bus
 ---------------------
@@ -588,6 +602,16 @@ Training correlator
   from its start and needs no second tag comparison.
 - ``res_valid`` also waits for the first sequence's peak and phase, so every
   first-sequence result is complete when the solver starts.
+- The beam lags and the element taps share one complex multiply-accumulate,
+  ``lsbf_corr_mac``. It copies the operand that many MACs share (the beam
+  sample, or the training sample of the element side) into a register of
+  its own, and takes the other operand one cycle later. Products, their sum
+  and the accumulate each have a stage, and the accumulator adds its low and
+  high halves in consecutive cycles. A sum is complete three cycles after
+  the last sample that a single-stage MAC would have taken.
+- Before its angle is measured, the vector of the peak lag is shifted left
+  until one of its parts fills 18 bits, so the phase of a small correlation
+  keeps the specified accuracy.
 
 Weight solver
 ~~~~~~~~~~~~~

@@ -200,10 +200,14 @@ snapshots and loading.
    * - Weight solver
      - random covariances at N = 4 to 32, dead element, 40 dB interferer,
        weak training and each fallback cause, exponent extremes, soft reset
-       in mid-solve, four beams interleaved at N = 4, 16, 23 and 32
+       in mid-solve, four beams interleaved at N = 4, 16, 23 and 32. A bound
+       checker counts the writes in flight to every vector element, dot sum,
+       ``q`` and reciprocal, and fails any read that would pass one of them.
    * - Training correlator
      - manual window timer, RAM wrappers, windows at every lag, detection
-       rules, timestamp jumps
+       rules, timestamp jumps, consecutive windows with different spacings
+       sharing the reciprocal, a control reset during the snapshots, channel
+       vectors below 2^23 and an all-zero vector
    * - Coefficient generator
      - steering, adaptive and fallback results, re-steering, priority of a
        result over a re-steer, a result waiting for a busy shadow, transmit

@@ -32,6 +32,7 @@ rtl/lsbf_tx_input.v
 rtl/lsbf_tx_rotator.v
 rtl/lsbf_tx_element.v
 rtl/lsbf_spreader.v
+rtl/lsbf_corr_mac.v
 rtl/lsbf_corr_beam.v
 rtl/lsbf_corr_elem.v
 rtl/lsbf_corr_snap.v

@@ -23,10 +23,9 @@ module lsbf_corr_beam (
 
   localparam N_LAG = `LSBF_N_LAG;
   localparam LAG_W = `LSBF_LAG_W;
-  localparam SAMPLE_W = `LSBF_SAMPLE_W;
   localparam CPLX_W = `LSBF_CPLX_W;
-  localparam PROD_W = 2 * SAMPLE_W;
-  localparam ACC_W = 41;
+  localparam ACC_W = `LSBF_CORR_ACC_W;
+  localparam MAC_DELAY = 3;
   localparam PART_W = 18;
   localparam POWER_W = 2 * PART_W;
   localparam SUM_W = POWER_W + LAG_W;
@@ -38,55 +37,47 @@ module lsbf_corr_beam (
   localparam ANGLE_W = 20;
   localparam ITER = 18;
   localparam XY_SHIFT = 3;
+  localparam LIFT_W = 5;
+  localparam [LIFT_W-1:0] LIFT_MAX = PART_W - 1;
   localparam CORDIC_LAT = ITER + 1;
   localparam [LAG_W-1:0] LAST_LAG = {LAG_W{1'b1}};
 
   genvar l;
 
   // Multiply and accumulate every lag
+  // The taps come one cycle after the beam sample, which each MAC copies.
   wire [ACC_W*N_LAG-1:0] acc_i_flat;
   wire [ACC_W*N_LAG-1:0] acc_q_flat;
 
   generate
     for (l = 0; l < N_LAG; l = l + 1) begin : g_lag
-      wire signed [SAMPLE_W-1:0] ri = r_sample[SAMPLE_W-1:0];
-      wire signed [SAMPLE_W-1:0] rq = r_sample[CPLX_W-1:SAMPLE_W];
-      wire signed [SAMPLE_W-1:0] si = train_taps[l*CPLX_W+:SAMPLE_W];
-      wire signed [SAMPLE_W-1:0] sq = train_taps[l*CPLX_W+SAMPLE_W+:SAMPLE_W];
-      reg signed [PROD_W-1:0] prod_ac_reg;
-      reg signed [PROD_W-1:0] prod_bd_reg;
-      reg signed [PROD_W-1:0] prod_bc_reg;
-      reg signed [PROD_W-1:0] prod_ad_reg;
-      reg signed [ACC_W-1:0] acc_i_reg;
-      reg signed [ACC_W-1:0] acc_q_reg;
-
-      always @(posedge clk) begin
-        prod_ac_reg <= ri * si;
-        prod_bd_reg <= rq * sq;
-        prod_bc_reg <= rq * si;
-        prod_ad_reg <= ri * sq;
-      end
-
-      wire signed [ACC_W-1:0] wide_ac = {{(ACC_W - PROD_W) {prod_ac_reg[PROD_W-1]}}, prod_ac_reg};
-      wire signed [ACC_W-1:0] wide_bd = {{(ACC_W - PROD_W) {prod_bd_reg[PROD_W-1]}}, prod_bd_reg};
-      wire signed [ACC_W-1:0] wide_bc = {{(ACC_W - PROD_W) {prod_bc_reg[PROD_W-1]}}, prod_bc_reg};
-      wire signed [ACC_W-1:0] wide_ad = {{(ACC_W - PROD_W) {prod_ad_reg[PROD_W-1]}}, prod_ad_reg};
-
-      // Take r times conj(s)
-      always @(posedge clk) begin
-        if (acc_clear) begin
-          acc_i_reg <= {ACC_W{1'b0}};
-          acc_q_reg <= {ACC_W{1'b0}};
-        end else if (acc_en) begin
-          acc_i_reg <= acc_i_reg + wide_ac + wide_bd;
-          acc_q_reg <= acc_q_reg + wide_bc - wide_ad;
-        end
-      end
-
-      assign acc_i_flat[l*ACC_W+:ACC_W] = acc_i_reg;
-      assign acc_q_flat[l*ACC_W+:ACC_W] = acc_q_reg;
+      lsbf_corr_mac #(
+          .COPY_X(1)
+      ) u_mac (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (clear),
+          .x        (r_sample),
+          .s        (train_taps[l*CPLX_W+:CPLX_W]),
+          .acc_clear(acc_clear),
+          .acc_en   (acc_en),
+          .acc_i    (acc_i_flat[l*ACC_W+:ACC_W]),
+          .acc_q    (acc_q_flat[l*ACC_W+:ACC_W])
+      );
     end
   endgenerate
+
+  // Start the scan once the last sum is in
+  reg [MAC_DELAY-1:0] scan_pipe_reg;
+  wire scan_go = scan_pipe_reg[MAC_DELAY-1];
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      scan_pipe_reg <= {MAC_DELAY{1'b0}};
+    end else begin
+      scan_pipe_reg <= {scan_pipe_reg[MAC_DELAY-2:0], scan_start};
+    end
+  end
 
   // Find the block scale over all lags
   reg [ACC_W-1:0] ones_or;
@@ -107,7 +98,7 @@ module lsbf_corr_beam (
   end
 
   always @(posedge clk) begin
-    if (scan_start) begin
+    if (scan_go) begin
       scale_reg <= (bit_length > PART_W - 1) ? bit_length - (PART_W - 1) : {SCALE_W{1'b0}};
     end
   end
@@ -120,7 +111,7 @@ module lsbf_corr_beam (
     if (!rst_n || clear) begin
       scan_run_reg   <= 1'b0;
       scan_index_reg <= {LAG_W{1'b0}};
-    end else if (scan_start) begin
+    end else if (scan_go) begin
       scan_run_reg   <= 1'b1;
       scan_index_reg <= {LAG_W{1'b0}};
     end else if (scan_run_reg) begin
@@ -243,15 +234,28 @@ module lsbf_corr_beam (
   wire signed [PART_W-1:0] vector_a = second ? select_a_reg : peak_a_reg;
   wire signed [PART_W-1:0] vector_b = second ? select_b_reg : peak_b_reg;
 
+  // Scale the vector up to full range before measuring its angle
+  // A small vector loses its angle in the CORDIC's rounding, and the angle
+  // does not change with the scale.
+  wire [PART_W-1:0] vector_ones = (vector_a ^ {PART_W{vector_a[PART_W-1]}}) |
+      (vector_b ^ {PART_W{vector_b[PART_W-1]}});
+  reg [LIFT_W-1:0] vector_lift;
+
+  always @(*) begin
+    vector_lift = LIFT_MAX;
+    for (i = 0; i < PART_W - 1; i = i + 1) begin
+      if (vector_ones[i]) vector_lift = LIFT_MAX - 1'b1 - i[LIFT_W-1:0];
+    end
+  end
+
+  wire signed [PART_W-1:0] full_a = vector_a <<< vector_lift;
+  wire signed [PART_W-1:0] full_b = vector_b <<< vector_lift;
+
   always @(posedge clk) begin
     if (scan_done_reg) begin
       thresh_sum_reg <= sum_reg * peak_thresh_reg;
-      vector_x_reg <= {
-        {(XY_W - PART_W - XY_SHIFT) {vector_a[PART_W-1]}}, vector_a, {XY_SHIFT{1'b0}}
-      };
-      vector_y_reg <= {
-        {(XY_W - PART_W - XY_SHIFT) {vector_b[PART_W-1]}}, vector_b, {XY_SHIFT{1'b0}}
-      };
+      vector_x_reg <= {{(XY_W - PART_W - XY_SHIFT) {full_a[PART_W-1]}}, full_a, {XY_SHIFT{1'b0}}};
+      vector_y_reg <= {{(XY_W - PART_W - XY_SHIFT) {full_b[PART_W-1]}}, full_b, {XY_SHIFT{1'b0}}};
       vector_zero_reg <= vector_a == {PART_W{1'b0}} && vector_b == {PART_W{1'b0}};
     end
   end

@@ -22,13 +22,12 @@ module lsbf_corr_elem #(
     output wire                                 done
 );
 
-  localparam SAMPLE_W = `LSBF_SAMPLE_W;
   localparam CPLX_W = `LSBF_CPLX_W;
   localparam TAP_W = `LSBF_LTAP_W;
   localparam TAP_FRAC = `LSBF_LTAP_FRAC;
   localparam MANT_W = `LSBF_MANT_W;
-  localparam PROD_W = 2 * SAMPLE_W;
-  localparam ACC_W = 41;
+  localparam ACC_W = `LSBF_CORR_ACC_W;
+  localparam MAC_DELAY = 3;
   localparam LO_W = 20;
   localparam HI_W = ACC_W - LO_W;
   localparam PART_W = HI_W + TAP_W;
@@ -37,11 +36,11 @@ module lsbf_corr_elem #(
   localparam BITS_W = 6;
   localparam SCALE_W = 7;
   localparam SHIFT_W = MANT_W + 2;
+  localparam LIFT = MANT_W;
   localparam HALF = (N_TAP + 1) / 2;
   localparam N_SLOT = N_ELEM * N_TAP;
   localparam ELEM_W = 5;
   localparam COUNT_W = 7;
-  localparam signed [SCALE_W-1:0] ONE = 1;
   localparam [31:0] ELEM_LAST_WIDE = N_ELEM - 1;
   localparam [31:0] ELEM_COUNT_WIDE = N_ELEM;
   localparam [ELEM_W-1:0] LAST_ELEM = ELEM_LAST_WIDE[ELEM_W-1:0];
@@ -52,49 +51,39 @@ module lsbf_corr_elem #(
   integer k;
 
   // Correlate every element at the tap lags
-  wire signed [SAMPLE_W-1:0] si = train_sample[SAMPLE_W-1:0];
-  wire signed [SAMPLE_W-1:0] sq = train_sample[CPLX_W-1:SAMPLE_W];
+  // The line comes one cycle after the training sample, which each MAC copies.
   wire [ACC_W*N_SLOT-1:0] acc_i_flat;
   wire [ACC_W*N_SLOT-1:0] acc_q_flat;
 
   generate
     for (e = 0; e < N_SLOT; e = e + 1) begin : g_slot
-      wire signed [SAMPLE_W-1:0] xi = x_line[e*CPLX_W+:SAMPLE_W];
-      wire signed [SAMPLE_W-1:0] xq = x_line[e*CPLX_W+SAMPLE_W+:SAMPLE_W];
-      reg signed [PROD_W-1:0] prod_ac_reg;
-      reg signed [PROD_W-1:0] prod_bd_reg;
-      reg signed [PROD_W-1:0] prod_bc_reg;
-      reg signed [PROD_W-1:0] prod_ad_reg;
-      reg signed [ACC_W-1:0] acc_i_reg;
-      reg signed [ACC_W-1:0] acc_q_reg;
-
-      always @(posedge clk) begin
-        prod_ac_reg <= xi * si;
-        prod_bd_reg <= xq * sq;
-        prod_bc_reg <= xq * si;
-        prod_ad_reg <= xi * sq;
-      end
-
-      wire signed [ACC_W-1:0] wide_ac = {{(ACC_W - PROD_W) {prod_ac_reg[PROD_W-1]}}, prod_ac_reg};
-      wire signed [ACC_W-1:0] wide_bd = {{(ACC_W - PROD_W) {prod_bd_reg[PROD_W-1]}}, prod_bd_reg};
-      wire signed [ACC_W-1:0] wide_bc = {{(ACC_W - PROD_W) {prod_bc_reg[PROD_W-1]}}, prod_bc_reg};
-      wire signed [ACC_W-1:0] wide_ad = {{(ACC_W - PROD_W) {prod_ad_reg[PROD_W-1]}}, prod_ad_reg};
-
-      // Take x times conj(s)
-      always @(posedge clk) begin
-        if (acc_clear) begin
-          acc_i_reg <= {ACC_W{1'b0}};
-          acc_q_reg <= {ACC_W{1'b0}};
-        end else if (acc_en) begin
-          acc_i_reg <= acc_i_reg + wide_ac + wide_bd;
-          acc_q_reg <= acc_q_reg + wide_bc - wide_ad;
-        end
-      end
-
-      assign acc_i_flat[e*ACC_W+:ACC_W] = acc_i_reg;
-      assign acc_q_flat[e*ACC_W+:ACC_W] = acc_q_reg;
+      lsbf_corr_mac #(
+          .COPY_X(0)
+      ) u_mac (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (clear),
+          .x        (x_line[e*CPLX_W+:CPLX_W]),
+          .s        (train_sample),
+          .acc_clear(acc_clear),
+          .acc_en   (acc_en),
+          .acc_i    (acc_i_flat[e*ACC_W+:ACC_W]),
+          .acc_q    (acc_q_flat[e*ACC_W+:ACC_W])
+      );
     end
   endgenerate
+
+  // Start once the last sum is in
+  reg [MAC_DELAY-1:0] wrap_pipe_reg;
+  wire wrap_go = wrap_pipe_reg[MAC_DELAY-1];
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      wrap_pipe_reg <= {MAC_DELAY{1'b0}};
+    end else begin
+      wrap_pipe_reg <= {wrap_pipe_reg[MAC_DELAY-2:0], wrap_start};
+    end
+  end
 
   // Run two passes over the elements
   // The first pass finds the shared exponent, the second recomputes each
@@ -114,7 +103,7 @@ module lsbf_corr_elem #(
     if (!rst_n || clear) begin
       run_reg   <= 1'b0;
       count_reg <= {COUNT_W{1'b0}};
-    end else if (wrap_start) begin
+    end else if (wrap_go) begin
       run_reg   <= 1'b1;
       count_reg <= {COUNT_W{1'b0}};
     end else if (run_reg) begin
@@ -261,7 +250,7 @@ module lsbf_corr_elem #(
   wire last_first = v_valid && !v_second && elem_pipe_reg[V_STAGE*ELEM_W+:ELEM_W] == LAST_ELEM;
 
   always @(posedge clk) begin
-    if (wrap_start) begin
+    if (wrap_go) begin
       ones_reg <= {V_W{1'b0}};
     end else if (v_valid && !v_second) begin
       ones_reg <= ones_reg | (v_i_reg ^ {V_W{v_i_reg[V_W-1]}}) | (v_q_reg ^ {V_W{v_q_reg[V_W-1]}});
@@ -279,6 +268,7 @@ module lsbf_corr_elem #(
   // Choose the exponent that fills 24 bits
   reg [BITS_W-1:0] bit_length;
   reg signed [SCALE_W-1:0] scale_reg;
+  reg [BITS_W-1:0] shift_reg;
 
   always @(*) begin
     bit_length = {BITS_W{1'b0}};
@@ -290,22 +280,25 @@ module lsbf_corr_elem #(
   always @(posedge clk) begin
     if (!rst_n) begin
       scale_reg <= {SCALE_W{1'b0}};
+      shift_reg <= {BITS_W{1'b0}};
     end else if (scale_due_reg) begin
       scale_reg <= $signed({1'b0, bit_length}) - (MANT_W - 1);
+      shift_reg <= bit_length;
     end
   end
 
   // Shift, keeping one bit for rounding
-  wire signed [SCALE_W-1:0] right_amount = scale_reg - ONE;
-  wire signed [SCALE_W-1:0] left_amount = ONE - scale_reg;
-  wire scale_right = scale_reg > 0;
+  // V * 2^(1 - S) is V * 2^24 shifted right by the bit length, so one right
+  // shift serves both signs of the exponent.
+  wire signed [V_W+LIFT-1:0] lift_i = {v_i_reg, {LIFT{1'b0}}};
+  wire signed [V_W+LIFT-1:0] lift_q = {v_q_reg, {LIFT{1'b0}}};
   // The exponent leaves at most 25 significant bits after the shift
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [V_W-1:0] shift_i = scale_right ? v_i_reg >>> right_amount : v_i_reg <<< left_amount;
-  wire signed [V_W-1:0] shift_q = scale_right ? v_q_reg >>> right_amount : v_q_reg <<< left_amount;
+  wire signed [V_W+LIFT-1:0] shift_i = lift_i >>> shift_reg;
+  wire signed [V_W+LIFT-1:0] shift_q = lift_q >>> shift_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg signed [SHIFT_W-1:0] shift_i_reg;
-  reg signed [SHIFT_W-1:0] shift_q_reg;
+  reg signed  [ SHIFT_W-1:0] shift_i_reg;
+  reg signed  [ SHIFT_W-1:0] shift_q_reg;
 
   always @(posedge clk) begin
     shift_i_reg <= shift_i[SHIFT_W-1:0];

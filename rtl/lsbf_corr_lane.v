@@ -73,7 +73,7 @@ module lsbf_corr_lane #(
   localparam ADDR_W = `LSBF_SLOT_ADDR_W;
   localparam RECIP_W = `LSBF_RECIP_W;
   localparam LINE = N_TAP + `LSBF_SNAP_GROUPS - 1;
-  localparam SREG_LEN = `LSBF_CORR_SREG_LEN;
+  localparam SREG_LEN = `LSBF_CORR_SREG_LEN + 1;
   localparam OFFSET = `LSBF_CORR_BEAM_OFFSET;
   localparam LEAD = `LSBF_CORR_START_LEAD;
   localparam FEED_LEAD = `LSBF_CORR_FEED_LEAD;
@@ -83,6 +83,7 @@ module lsbf_corr_lane #(
   localparam SQUARE_W = 2 * SAMPLE_W;
   localparam ESUM_W = SQUARE_W + 1 + LEN_W;
   localparam FPROD_W = PHI_W + RECIP_W + 1;
+  localparam RECIP_LO_W = 12;
   localparam [COUNT_W-1:0] Q_FIRST = -LEAD;
   localparam [SPACING_W-1:0] SPACING_MARGIN = 64;
   localparam [SPACING_W-1:0] GAP_FIRST = 2;
@@ -283,7 +284,8 @@ module lsbf_corr_lane #(
 
   // Shift the training samples past both correlators
   // Entry i holds s[q - i]: the element side reads entry lag, the beam side
-  // entries 19 to 34, because the beam tap trails the element tap by 19.
+  // entries 20 to 35, because the beam tap trails the element tap by 19 and
+  // its MACs take the taps one cycle after the beam sample.
   reg [CPLX_W-1:0] sreg_reg[0:SREG_LEN-1];
 
   always @(posedge clk) begin
@@ -297,11 +299,11 @@ module lsbf_corr_lane #(
 
   reg [CPLX_W*N_LAG-1:0] beam_taps;
   always @(*) begin
-    for (i = 0; i < N_LAG; i = i + 1) beam_taps[i*CPLX_W+:CPLX_W] = sreg_reg[OFFSET+i];
+    for (i = 0; i < N_LAG; i = i + 1) beam_taps[i*CPLX_W+:CPLX_W] = sreg_reg[OFFSET+1+i];
   end
 
-  // Register the element side's sample, which fans out to every multiplier,
-  // and take the element line one place later to match
+  // Register the element side's sample, which every MAC copies, and take the
+  // element line two places later to match
   reg [CPLX_W-1:0] elem_sample_reg;
 
   always @(posedge clk) begin
@@ -348,7 +350,7 @@ module lsbf_corr_lane #(
   always @(*) begin
     for (e = 0; e < N_ELEM; e = e + 1) begin
       for (j = 0; j < N_TAP; j = j + 1) begin
-        elem_line[(e*N_TAP+j)*CPLX_W+:CPLX_W] = x_line[(e*LINE+j+1)*CPLX_W+:CPLX_W];
+        elem_line[(e*N_TAP+j)*CPLX_W+:CPLX_W] = x_line[(e*LINE+j+2)*CPLX_W+:CPLX_W];
       end
     end
   end
@@ -406,20 +408,21 @@ module lsbf_corr_lane #(
   wire signed [SAMPLE_W-1:0] head_q = sreg_reg[0][CPLX_W-1:SAMPLE_W];
   reg [SQUARE_W-1:0] train_square_i_reg;
   reg [SQUARE_W-1:0] train_square_q_reg;
+  reg [SQUARE_W:0] train_square_reg;
   reg [ESUM_W-1:0] train_sum_reg;
-  wire eref_due = state_reg == ST_SEQ1 && q == len_s + 1;
+  wire eref_due = state_reg == ST_SEQ1 && q == len_s + 2;
 
   always @(posedge clk) begin
     train_square_i_reg <= head_i * head_i;
     train_square_q_reg <= head_q * head_q;
+    train_square_reg   <= {1'b0, train_square_i_reg} + {1'b0, train_square_q_reg};
   end
 
   always @(posedge clk) begin
     if (seq_first) begin
       train_sum_reg <= {ESUM_W{1'b0}};
-    end else if (state_reg == ST_SEQ1 && q > 0 && q <= len_s) begin
-      train_sum_reg <= train_sum_reg + {{(ESUM_W - SQUARE_W) {1'b0}}, train_square_i_reg} +
-          {{(ESUM_W - SQUARE_W) {1'b0}}, train_square_q_reg};
+    end else if (state_reg == ST_SEQ1 && q > 1 && q <= len_s + 1) begin
+      train_sum_reg <= train_sum_reg + {{(ESUM_W - SQUARE_W - 1) {1'b0}}, train_square_reg};
     end
   end
 
@@ -441,11 +444,11 @@ module lsbf_corr_lane #(
   reg freq3_reg;
   reg [PHI_W-1:0] delta_reg;
   reg signed [FPROD_W-1:0] fprod_reg;
-  reg signed [FPROD_W-1:0] fround_reg;
+  reg signed [PHI_W+RECIP_LO_W:0] fpart_lo_reg;
+  reg signed [FPROD_W-RECIP_LO_W-1:0] fpart_hi_reg;
   wire second_phase = beam_phase_valid && scan_second_reg;
   wire [PHI_W-1:0] delta_next = beam_phase - phi_meas1_reg;
-  wire [BITS_W:0] round_pos = {1'b0, spacing_bits_reg} + 6;
-  wire [BITS_W:0] shift_pos = {1'b0, spacing_bits_reg} + 7;
+  wire [BITS_W:0] shift_pos = {1'b0, spacing_bits_reg} + 6;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -461,13 +464,18 @@ module lsbf_corr_lane #(
 
   always @(posedge clk) begin
     if (second_phase) delta_reg <= delta_next;
-    fprod_reg  <= $signed(delta_reg) * $signed({1'b0, recip_reg});
-    fround_reg <= fprod_reg + ({{(FPROD_W - 1) {1'b0}}, 1'b1} << round_pos);
+    fpart_lo_reg <= $signed(delta_reg) * $signed({1'b0, recip_reg[RECIP_LO_W-1:0]});
+    fpart_hi_reg <= $signed(delta_reg) * $signed({1'b0, recip_reg[RECIP_W:RECIP_LO_W]});
+    fprod_reg    <= {fpart_hi_reg, {RECIP_LO_W{1'b0}}} +
+        {{(FPROD_W - PHI_W - RECIP_LO_W - 1) {fpart_lo_reg[PHI_W+RECIP_LO_W]}}, fpart_lo_reg};
   end
 
+  // Round after the shift, (p >> (E + 6)) + 1 halved, which equals adding
+  // 2^(E + 6) before shifting by E + 7 and needs no wide add
   // The residual frequency fits in the 32-bit frequency word
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [FPROD_W-1:0] fshift = fround_reg >>> shift_pos;
+  wire signed [FPROD_W-1:0] fshift = fprod_reg >>> shift_pos;
+  wire signed [FPROD_W-1:0] fround = fshift + 1'b1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Hold the results
@@ -512,7 +520,7 @@ module lsbf_corr_lane #(
       end
       if (beam_phase_valid && !scan_second_reg) phi_meas1_reg <= beam_phase;
       if (second_phase) phi_meas2_reg <= beam_phase;
-      if (freq3_reg) resid_freq_reg <= fshift[FREQ_W-1:0];
+      if (freq3_reg) resid_freq_reg <= fround[FREQ_W:1];
     end
   end
 

@@ -3,6 +3,7 @@
 rtl/lsbf_cordic.v
 rtl/lsbf_recip.v
 rtl/lsbf_ram_sp.v
+rtl/lsbf_corr_mac.v
 rtl/lsbf_corr_beam.v
 rtl/lsbf_corr_elem.v
 rtl/lsbf_corr_snap.v

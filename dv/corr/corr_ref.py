@@ -358,8 +358,96 @@ def scenario_back(sc, meta):
     read_back(sc, s0 + spacing + length + 200, meta)
 
 
-SCENARIOS = {"basic": scenario_basic, "lags": scenario_lags, "rules": scenario_rules, "jump": scenario_jump,
-             "back": scenario_back}
+def scenario_recip(sc, meta):
+    """Windows one after another with a different spacing each, so each needs its own reciprocal."""
+    length = 64
+    other = 1 if sc.n_beam > 1 else 0
+    # Beams 0, 1, 0, 0: each window's reciprocal must reach its own lane
+    plans = [(0, 400), (other, 700), (0, 500), (0, 900), (other, 600)]
+    at = START + 20
+    for index, (beam, spacing) in enumerate(plans):
+        slot = index % 4
+        t0 = at + 100
+        lag = 4
+        sc.place(beam, slot, length, t0 + lag - (sc.n_tap - 1) // 2, spacing, 3e-6 * (index + 1))
+        sc.cmd("glb", at, spacing, 0x40)
+        sc.cmd("cfg", at + 1, beam, length, 4, lag, 0)
+        sc.cmd("req", at + 10, beam, t0, slot, 1, lag)
+        sc.windows.append(dict(beam=beam, t0=t0, slot=slot, length=length, stride=4, lag=lag,
+                               spacing=spacing, thresh=0x40, request=at + 10))
+        done = t0 + spacing + length + 150
+        sc.cmd("swap", done, beam)
+        at = done + 10
+    read_back(sc, at + 50, meta)
+
+
+def scenario_ctlsnap(sc, meta):
+    """A control-plane reset while the snapshots are taken leaves every row old or new."""
+    length = 64
+    stride = 8
+    spacing = 400
+    sc.cmd("glb", START, spacing, 0x40)
+    sc.cmd("cfg", START + 1, 0, length, stride, 2, 0)
+
+    # Fill every row of beam 0 first
+    t0 = START + 200
+    sc.cmd("req", t0 - 50, 0, t0, 0, 1, 2)
+    sc.windows.append(dict(beam=0, t0=t0, slot=0, length=length, stride=stride, lag=2,
+                           spacing=spacing, thresh=0x40, request=t0 - 50))
+    at = t0 + spacing + length + 150
+    sc.cmd("swap", at, 0)
+
+    # Close four windows in the middle of their snapshots, one cycle apart in
+    # the stride, then read every row through the solver port
+    closed = []
+    for offset in range(4):
+        at += 20
+        t1 = at + 100
+        clear_at = t1 + 101 + offset
+        sc.cmd("req", at, 0, t1, 1, 1, 2)
+        sc.cmd("ctlrst", clear_at, 16)
+        first = clear_at + 40
+        for row in range(64):
+            sc.cmd("solver", first + 3 * row, 0, row)
+        last = first + 3 * 64
+        closed.append(dict(beam=0, t0=t1, slot=1, length=length, stride=stride, lag=2, spacing=spacing,
+                           thresh=0x40, clear_at=clear_at, first=first, last=last))
+        at = last + 10
+
+    # Fill every row again and read them back
+    t2 = at + 100
+    sc.cmd("req", at, 0, t2, 2, 1, 2)
+    sc.windows.append(dict(beam=0, t0=t2, slot=2, length=length, stride=stride, lag=2,
+                           spacing=spacing, thresh=0x40, request=at))
+    meta["closed"] = closed
+    read_back(sc, t2 + spacing + length + 200, meta)
+
+
+def scenario_tiny(sc, meta):
+    """Channel vectors below 2^23, so h is shifted left, and one of all zeros."""
+    length = 16
+    spacing = 400
+    sc.trn[3] = (sc.rng.integers(-2, 3, 256), sc.rng.integers(-2, 3, 256))
+    sc.cmd("glb", START, spacing, 0x40)
+    sc.cmd("cfg", START + 1, 0, length, 4, 2, 0)
+    at = START + 20
+    for index, level in enumerate((1, 0, 3)):
+        t0 = at + 100
+        span = slice(t0 - 40, t0 + 63 * 4 + 40)
+        sc.xi[span] = sc.rng.integers(-level, level + 1, sc.xi[span].shape)
+        sc.xq[span] = sc.rng.integers(-level, level + 1, sc.xq[span].shape)
+        sc.xv[span] = 1
+        sc.cmd("req", at + 10, 0, t0, 3, 1, 2)
+        sc.windows.append(dict(beam=0, t0=t0, slot=3, length=length, stride=4, lag=2, spacing=spacing,
+                               thresh=0x40, request=at + 10))
+        done = t0 + spacing + length + 150
+        sc.cmd("swap", done, 0)
+        at = done + 10
+    read_back(sc, at + 50, meta)
+
+
+SCENARIOS = {"basic": scenario_basic, "tiny": scenario_tiny, "lags": scenario_lags, "rules": scenario_rules, "jump": scenario_jump,
+             "back": scenario_back, "recip": scenario_recip, "ctlsnap": scenario_ctlsnap}
 
 
 # Reference results, from the specification
@@ -451,8 +539,8 @@ def reference(meta, stim):
         out["rows"] = rows
         out["snap_energy"] = energy
         out["e_ref"] = length * int(np.sum(si * si + sq * sq))
-        out["res_cycle"] = max(t0 + lag + length + 2 * n_elem + 20, t0 + 63 * stride + 21, t0 + length + 86)
-        out["meas_cycle"] = t0 + spacing + length + 89
+        out["res_cycle"] = max(t0 + lag + length + 2 * n_elem + 23, t0 + 63 * stride + 21, t0 + length + 89)
+        out["meas_cycle"] = t0 + spacing + length + 92
         results.append(out)
         track[b] = peak if detect else lag
     return results
@@ -507,14 +595,16 @@ def check(outdir):
             elif p[0] == "h":
                 h_log[len(res) - 1].append((int(p[3]), int(p[4])))
             elif p[0] == "meas":
+                # An unknown residual frequency is kept as None and fails below
                 meas.append(dict(cycle=int(p[1]), beam=int(p[2]), phi1=int(p[3]), phi2=int(p[4]),
-                                 resid=int(p[5]), theta=int(p[6], 16)))
+                                 resid=int(p[5]) if p[5].lstrip("-").isdigit() else None,
+                                 theta=int(p[6], 16)))
             elif p[0] == "skip":
                 skips.append(int(p[1]))
             elif p[0] == "conflict":
                 conflicts.append(int(p[1]))
             elif p[0] == "solver":
-                solver.append((int(p[1]), int(p[2]), hex_or_none(p[3])))
+                solver.append((int(p[1]), int(p[2]), hex_or_none(p[3]), int(p[4])))
             elif p[0] == "snpread":
                 snp.append((int(p[1]), hex_or_none(p[2]), int(p[3])))
             elif p[0] in ("trnread", "trnwrite"):
@@ -567,6 +657,9 @@ def check(outdir):
             if abs(diff) > 1:
                 failures.append(f"{tag}: {key} {gm[key]}, expected {want} within 1")
         want = resid(gm["phi1"], gm["phi2"], exp["spacing"])
+        if gm["resid"] is None:
+            failures.append(f"{tag}: resid_freq unknown, expected {want}")
+            continue
         if gm["resid"] != want:
             failures.append(f"{tag}: resid_freq {gm['resid']}, expected {want}")
         exact = (((gm["phi2"] - gm["phi1"] + 2**15) % 2**16) - 2**15) * 65536 / exp["spacing"]
@@ -577,9 +670,12 @@ def check(outdir):
               f"res at T0+{got['cycle'] - w.get('s0', w['t0'])} meas at T0+{gm['cycle'] - w.get('s0', w['t0'])}")
         physics(w, exp, stim, meta, failures, tag)
 
+    # Rows after a control-plane reset in the middle of the snapshots
+    closed_reads = closed_rows(meta, stim, expected, solver, failures)
+
     # Snapshots through the solver port and the window
-    for b, row, value in solver:
-        if b not in last_rows:
+    for b, row, value, cycle in solver:
+        if b not in last_rows or cycle in closed_reads:
             continue
         want = 0
         for e, (yi, yq) in enumerate(last_rows[b][row]):
@@ -628,6 +724,52 @@ def check(outdir):
         print(f"check: FAIL {item}")
     print(f"check: {'PASS' if not failures else 'FAIL'} ({len(failures)} failures)")
     return 0 if not failures else 1
+
+
+def row_word(row):
+    word = 0
+    for e, (yi, yq) in enumerate(row):
+        word |= cplx_word(yi, yq) << (32 * e)
+    return word
+
+
+def closed_rows(meta, stim, expected, solver, failures):
+    """Each row read after a closed window holds its old value or the window's new one."""
+    closed = meta.get("closed", [])
+    if not closed:
+        return set()
+    seen = set()
+    fresh = reference(dict(meta, windows=closed), stim)
+    state = {}
+    for w, exp in zip(meta["windows"], expected):
+        if w["t0"] < closed[0]["t0"]:
+            state[w["beam"]] = [row_word(row) for row in exp["rows"]]
+    for c, new in zip(closed, fresh):
+        b = c["beam"]
+        reads = [(row, value, cycle) for rb, row, value, cycle in solver
+                 if rb == b and c["first"] <= cycle <= c["last"] + 5]
+        seen.update(cycle for _, _, cycle in reads)
+        rows = sorted(row for row, _, _ in reads)
+        if rows != list(range(64)):
+            failures.append(f"closed window T0={c['t0']}: {len(reads)} row reads, expected rows 0 to 63")
+            continue
+        old = state.get(b, [None] * 64)
+        kept = written = 0
+        for row, value, _ in reads:
+            new_word = row_word(new["rows"][row])
+            if value is not None and value == old[row]:
+                kept += 1
+            elif value == new_word:
+                written += 1
+                old[row] = new_word
+            else:
+                failures.append(f"closed window T0={c['t0']} cleared at {c['clear_at']}: row {row} is "
+                                f"neither its old nor its new value")
+                old[row] = value
+        state[b] = old
+        print(f"check: closed window T0={c['t0']} cleared at {c['clear_at']}: {written} rows new, "
+              f"{kept} old")
+    return seen
 
 
 def physics(w, exp, stim, meta, failures, tag):

@@ -233,7 +233,8 @@ module tb_corr #(
 
   always @(posedge clk) begin
     if (rd_en_pipe[1]) begin
-      $fdisplay(log_fd, "solver %0d %0d %h", rd_beam_pipe[1], rd_row_pipe[1], snap_rd_data);
+      $fdisplay(log_fd, "solver %0d %0d %h %0d", rd_beam_pipe[1], rd_row_pipe[1], snap_rd_data,
+                now);
     end
     rd_en_pipe <= {rd_en_pipe[0], snap_rd_en};
     rd_beam_pipe[1] <= rd_beam_pipe[0];

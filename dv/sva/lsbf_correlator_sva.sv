@@ -33,6 +33,7 @@ module lsbf_correlator_sva #(
     input logic                                 snp_win_ack,
     input logic [                   N_BEAM-1:0] recip_req,
     input logic                                 recip_out_valid,
+    input logic [                   N_BEAM-1:0] recip_ack,
     input logic                                 res_valid,
     input logic [                          1:0] res_beam,
     input logic                                 meas_valid,
@@ -121,6 +122,33 @@ module lsbf_correlator_sva #(
   assert property (in_flight >= 0 && in_flight <= N_BEAM)
   else $error("%0d reciprocals in flight", in_flight);
 
+  // Return each reciprocal to the lane that asked, in order
+  logic [N_BEAM-1:0] asked[$];
+  logic [N_BEAM-1:0] asked_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctl_rst) begin
+      asked.delete();
+    end else begin
+      if (recip_out_valid && asked.size() > 0) void'(asked.pop_front());
+      if (recip_req != '0) asked.push_back(recip_req);
+    end
+  end
+
+  assign asked_first = asked.size() > 0 ? asked[0] : '0;
+
+  a_recip_owner :
+  assert property (recip_out_valid |-> recip_ack == asked_first)
+  else
+    $error(
+        "reciprocal returned to lanes %b, asked by %b", $sampled(recip_ack), $sampled(asked_first)
+    );
+
+  // Write snapshot rows only for an open window
+  a_row_open :
+  assert property ((row_wr_en & ~lane_open) == '0)
+  else $error("snapshot row of lanes %b written while closed", $sampled(row_wr_en & ~lane_open));
+
   // Name only built beams
   a_res_beam :
   assert property (res_valid |-> res_beam < N_BEAM)
@@ -175,6 +203,7 @@ bind lsbf_correlator lsbf_correlator_sva #(
     .snp_win_ack     (snp_win_ack),
     .recip_req       (recip_req),
     .recip_out_valid (recip_out_valid),
+    .recip_ack       (recip_ack),
     .res_valid       (res_valid),
     .res_beam        (res_beam),
     .meas_valid      (meas_valid),
