@@ -45,10 +45,14 @@ Targets with little margin
      - Measured 12,107 cycles (``adapt_train`` with ``N_ELEM=32``), 693
        cycles of margin. The solver alone takes 10,379 of its 10,500-cycle
        share at N=32.
-   * - Residual frequency error in the default build
-     - Measured only in a reduced build with an exact mast table
-       (``nav_mast_pass``, 3.24 Hz rms). The default-build run over 5 ms is
-       in ``make test-long`` and has not been run.
+   * - Residual frequency error
+     - The default build (``nav_mast_pass_long``, outside CI, frames of
+       1 ms, 5 ms window centred on the closest approach) measures 3.90 Hz
+       rms over 905 points, and the checker's recomputation from the
+       ``NCO_PHASE`` reads gives 3.85 Hz. The reduced build in CI
+       (``nav_mast_pass``) measures 3.24 Hz rms over 37 points (3.20 Hz
+       recomputed). Both use an exact mast table, so neither includes a
+       navigation position error.
 
 Checks not run yet
 ------------------
@@ -102,7 +106,10 @@ Weaknesses
        The navigation tests check roles, ``m_beam_tid``, one sample per
        valid tag and constant latency on their own. The handover with a
        bank swap on one sample is checked through shadow-state reads and the
-       ``m_beam_tid`` switch, not bit for bit.
+       ``m_beam_tid`` switch, not bit for bit. ``nav_mast_pass_long`` logs
+       element samples, beam outputs and transmit samples only up to
+       ``INIT``, so its check after ``INIT`` covers the register responses,
+       the navigation records and the residual frequency alone.
    * - Geometry outputs
      - Angle, range, Doppler and rate are checked against float64 in the
        geometry testbench only. No port shows them, so the top level checks

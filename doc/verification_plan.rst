@@ -51,6 +51,14 @@ initial reset. Numbers are hexadecimal unless stated.
    * - ``params.txt``
      - ``NAME value`` (decimal)
      - ``N_ELEM``, ``N_BEAM``, ``N_TAP``, ``N_MAST``, ``SEED``, ``TEST``
+   * - ``params.txt``
+     - ``SAMPLES_UNTIL n`` (decimal)
+     - written by a test that ends the sample logs at cycle ``n``. From
+       ``n`` on, ``in.txt`` lines hold the cycle and the valid mask alone,
+       and ``out.txt``, ``tx.txt`` and ``elem.txt`` hold no line. The model
+       predicts no sample from ``n`` on, and leaves ``irq``, the receive
+       saturation and transmit underflow status bits and the sample
+       counters unchecked there.
    * - ``in.txt``
      - ``cyc valid d0 d1 ...``
      - every cycle from ``cyc`` 0: the ``s_elem_tvalid`` mask and each
@@ -173,12 +181,29 @@ automatic mode, roles, sample flow and latency on their own.
        staleness
      - ``nav_records``, ``nav_ready``, ``nav_tsload``, ``nav_mast_table``,
        ``nav_stale``
-   * - Handover end to end, with a bank swap on the same sample, command
-       sources contending
-     - ``nav_handover``, ``nav_handover_swap``, ``nav_contention``
+   * - Handover end to end, with a bank swap on the same sample
+     - ``nav_handover``, ``nav_handover_swap``
+   * - Command sources meeting on the sequencer (handover, then tracker,
+       then software, one a cycle)
+     - ``nav_contention``
+   * - Deferral frame by frame to the limit and on a refused map command,
+       its alarm, the velocity alarm and the freeze until ``INIT``, with
+       status and signal enables
+     - ``nav_defer``, ``nav_defer_refused``, ``nav_vel_alarm``
    * - Residual frequency through zero Doppler
      - ``nav_mast_pass`` (reduced build), ``nav_mast_pass_long`` (default
        build, outside CI)
+
+``nav_contention`` places the three sources in one cycle. A timestamp load
+puts a multiple of 2^18, where the tracker posts a prediction-only load of
+beam 0, on a chosen cycle, and a second ``INIT`` makes the scheduler post its
+map command at a known ``geo_valid``. A software NCO load of beam 0 with the
+tracker's timestamp is pushed so that it is judged in the same cycle. The
+test reads which load came last from ``NCO_FREQ``, the software judgement
+from ``LAST_INS_NOW`` and the scheduler's judgement from the tag at which
+``m_beam_tid`` switches, and expects the scheduler in that cycle, the
+tracker one cycle later and software two cycles later. Any other order of
+the three sources fails it.
 
 Unit testbenches
 ----------------

@@ -76,6 +76,7 @@ IRQ_SWAP_REFUSED = 3
 IRQ_CMD_INVALID = 4
 IRQ_TS_LOADED = 5
 IRQ_RX_SAT = 6
+IRQ_TX_UNDERFLOW = 7
 IRQ_SWAP_DONE = 20
 REASON_IRQ = {
     REASON_LATE: IRQ_LATE,
@@ -786,7 +787,8 @@ def read_params(path):
     return values, measures
 
 
-def read_inputs(path, n_elem):
+def read_inputs(path, n_elem, samples_until=None):
+    """Valid masks of every cycle and the samples of the cycles before samples_until."""
     valid = []
     data = []
     with open(path) as handle:
@@ -795,16 +797,17 @@ def read_inputs(path, n_elem):
             if not words:
                 continue
             where = "%s:%d" % (path, number)
-            if len(words) != n_elem + 2:
-                raise LogError("%s: expected %d fields, found %d" % (
-                    where, n_elem + 2, len(words)))
             cycle = _hex(words[0], where)
+            fields = 2 if samples_until is not None and cycle >= samples_until else n_elem + 2
+            if len(words) != fields:
+                raise LogError("%s: expected %d fields, found %d" % (where, fields, len(words)))
             if cycle != len(valid):
                 raise LogError("%s: cycle %d where %d was expected" % (
                     where, cycle, len(valid)))
             valid.append(_hex(words[1], where))
-            data.append([_hex(w, where) for w in words[2:]])
-    data = np.array(data, dtype=np.int64).reshape(len(valid), n_elem)
+            if fields > 2:
+                data.append([_hex(w, where) for w in words[2:]])
+    data = np.array(data, dtype=np.int64).reshape(len(data), n_elem)
     return np.array(valid, dtype=np.int64), data
 
 
@@ -872,7 +875,8 @@ def read_log(folder):
             raise LogError("%s missing" % os.path.join(folder, name))
     values, measures = read_params(os.path.join(folder, "params.txt"))
     params = Params.from_dict(values)
-    valid, data = read_inputs(os.path.join(folder, "in.txt"), params.n_elem)
+    samples_until = int(values["SAMPLES_UNTIL"]) if "SAMPLES_UNTIL" in values else None
+    valid, data = read_inputs(os.path.join(folder, "in.txt"), params.n_elem, samples_until)
     events = read_events(os.path.join(folder, "ev.txt"))
     outputs = read_outputs(os.path.join(folder, "out.txt"))
     ends = [e.cycle for e in events if e.kind == "END"]
@@ -880,6 +884,11 @@ def read_log(folder):
         raise LogError("%s: no END line" % os.path.join(folder, "ev.txt"))
     log = Log(params, valid, data, events, outputs, max(ends), values)
     log.measures = measures
+    log.samples_until = samples_until
+    late = outputs["cycle"] >= samples_until if samples_until is not None else []
+    if np.any(late):
+        raise LogError("%s: output sample at or after SAMPLES_UNTIL" % os.path.join(
+            folder, "out.txt"))
     if values.get("LOG_TX") == "1":
         import tx_model
         log.tx = tx_model.read_tx_log(folder, params)
@@ -1668,11 +1677,11 @@ def fill_one(length, start, reset, changes):
 class Datapath:
     """Receive path of one epoch, vectorized over cycles."""
 
-    def __init__(self, params, control, valid, data):
+    def __init__(self, params, control, valid, data, stop=None):
         self.params = params
         self.control = control
         start = control.start
-        stop = control.stop
+        stop = control.stop if stop is None else stop
         self.start = start
         self.length = stop - start + 1
         length = self.length
@@ -1681,7 +1690,7 @@ class Datapath:
         # Inputs of this epoch, invalid where the log has none
         inputs = np.zeros((length, n_elem), dtype=np.int64)
         masks = np.zeros(length, dtype=np.int64)
-        have = max(0, min(len(valid), stop + 1) - start)
+        have = max(0, min(len(valid), len(data), stop + 1) - start)
         if have:
             inputs[:have] = data[start:start + have]
             masks[:have] = valid[start:start + have]
@@ -1877,7 +1886,14 @@ class Datapath:
                     | self.counts["OUT_SAT_CNT"][0].any(axis=1))
         sat_maybe_any = (self.counts["SAT_CNT"][1].any(axis=1)
                          | self.counts["OUT_SAT_CNT"][1].any(axis=1))
-        c.interrupts.bulk_events(IRQ_RX_SAT, sat_sure, sat_maybe_any & ~sat_sure)
+        sat_maybe_any &= ~sat_sure
+
+        # Past the end of the sample logs every cycle may hold a saturation
+        missing = c.stop - start + 1 - length
+        if missing > 0:
+            sat_sure = np.concatenate([sat_sure, np.zeros(missing, dtype=bool)])
+            sat_maybe_any = np.concatenate([sat_maybe_any, np.ones(missing, dtype=bool)])
+        c.interrupts.bulk_events(IRQ_RX_SAT, sat_sure, sat_maybe_any)
 
         # Output samples
         present = rx_en & self.valid_any[:, None] & ~suppress[:, None]
@@ -1960,14 +1976,22 @@ def predict(log):
         control.run()
         control.nav.advance(control.stop, control)
         result.nav_regs.append(control.nav)
-        datapath = Datapath(params, control, log.valid, log.data)
+
+        # Samples end at SAMPLES_UNTIL when the bench stopped their logs
+        horizon = getattr(log, "samples_until", None)
+        stop = None
+        if horizon is not None and horizon <= control.stop:
+            stop = max(horizon - 1, control.start)
+        datapath = Datapath(params, control, log.valid, log.data, stop)
         datapath.run()
         if getattr(log, "tx", None) is not None:
             import tx_model
-            path = tx_model.TxPath(params, control, datapath, events, log.tx)
+            path = tx_model.TxPath(params, control, datapath, events, log.tx, stop)
             path.run()
             result.tx_paths.append(path)
         control.interrupts.run()
+        if stop is not None:
+            control.interrupts.irq[stop + 1 - control.start:] = -1
         result.epochs.append((control, datapath))
 
         # Register reads that need the datapath or the interrupt pass
@@ -1976,7 +2000,12 @@ def predict(log):
                 value, mask = control.interrupts.status(cycle)
                 mask &= ~control.adapt.int_stat_mask(cycle)
                 mask &= ~control.nav.int_stat_mask(cycle)
+                if stop is not None and cycle > stop:
+                    mask &= ~(1 << IRQ_RX_SAT | 1 << IRQ_TX_UNDERFLOW)
                 control.reads.append(ReadPrediction(event, OKAY, value, mask, name))
+                continue
+            if stop is not None and cycle > stop:
+                control.reads.append(ReadPrediction(event, OKAY, 0, 0, name))
                 continue
             value = datapath.counter(name, index).value(cycle)
             if value is None:

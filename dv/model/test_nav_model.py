@@ -159,3 +159,17 @@ def test_scheduler_roles_and_maps():
     assert nav.initial_roles(0, 3) == [(2, 0), (3, None), (1, 1)]
     assert nav.scheduler_map(0, 1, [2, 3], 4) == 0x03E40FE4
     assert nav.scheduler_map(2, 0, [3, 1], 4) == 0x03720F72
+
+
+def test_inputs_end_at_samples_until(tmp_path):
+    path = tmp_path / "in.txt"
+    path.write_text("0 3 00000001 00000002\n1 1 00000003 00000004\n2 3\n3 0\n")
+    valid, data = m.read_inputs(str(path), 2, 2)
+    assert list(valid) == [3, 1, 3, 0]
+    assert data.tolist() == [[1, 2], [3, 4]]
+    path.write_text("0 3 00000001 00000002\n1 1\n")
+    try:
+        m.read_inputs(str(path), 2, 2)
+    except m.LogError:
+        return
+    raise AssertionError("a short line before SAMPLES_UNTIL was accepted")

@@ -166,13 +166,13 @@ def calibrate(si, sq, cal_i, cal_q):
 class TxSettings:
     """Transmit settings of one rst_n epoch, replayed from the accepted writes."""
 
-    def __init__(self, params, control, events):
+    def __init__(self, params, control, events, stop=None):
         n_beam = params.n_beam
         n_elem = params.n_elem
         start = control.start
         self.params = params
         self.start = start
-        self.length = control.stop - start + 1
+        self.length = (control.stop if stop is None else stop) - start + 1
         self.tx_en = [(start, 0)]
         self.tx_resets = [start]
         self.tx_conj = [[(start, 0)] for _ in range(n_beam)]
@@ -232,14 +232,14 @@ class TxSettings:
 class TxPath:
     """Predicts tready and every m_elem sample of one rst_n epoch."""
 
-    def __init__(self, params, control, datapath, events, txlog):
+    def __init__(self, params, control, datapath, events, txlog, stop=None):
         self.params = params
         self.control = control
         self.datapath = datapath
         self.start = control.start
-        self.stop = control.stop
+        self.stop = control.stop if stop is None else stop
         self.length = self.stop - self.start + 1
-        self.settings = TxSettings(params, control, events)
+        self.settings = TxSettings(params, control, events, self.stop)
         length = self.length
         have = max(0, min(len(txlog.ready), self.stop + 1) - self.start)
         self.ready_seen = np.zeros(length, dtype=np.int64)

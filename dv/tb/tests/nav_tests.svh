@@ -542,9 +542,9 @@ task automatic nav_test_handover();
   wait_cycles(500);
 endtask
 
-// Mark a shadow ready while the beam's window is in flight and no handover is queued, and
-// expect it swapped at once rather than at a frame boundary
-task automatic nav_training_swap_now(input int beam);
+// Mark a beam's free shadow ready with no handover queued, with its window in flight when busy
+// is set, and expect it swapped at once rather than at a frame boundary
+task automatic nav_swap_now(input int beam, input bit busy);
   logic [31:0] train_stat;
   logic [31:0] state_before;
   logic [31:0] state;
@@ -560,11 +560,11 @@ task automatic nav_training_swap_now(input int beam);
     reg_read(beam_addr(beam, 16'h30), train_stat);
     nav_read(ADDR_SHADOW_STATE, state_before);
     nav_read(NAV_HO_STATUS, status);
-    found = train_stat[11] && state_before[2*beam+:2] == 2'd0 && !status[28];
+    found = train_stat[11] == busy && state_before[2*beam+:2] == 2'd0 && !status[28];
     if (!found) wait_cycles(50);
   end
   if (!found) begin
-    nav_fail($sformatf("no window of beam %0d in flight with its shadow free", beam));
+    nav_fail($sformatf("beam %0d never free with TRAIN_STAT.BUSY %0d", beam, busy));
     return;
   end
   if ((ts_now_model() - nav_frame_tag) % 64'd16384 > 64'd14000)
@@ -579,23 +579,20 @@ task automatic nav_training_swap_now(input int beam);
     nav_read(ADDR_SHADOW_STATE, state);
     swapped = state[16+beam] != state_before[16+beam];
   end
-  $display("[%0d] nav: beam %0d marked ready in its window in cycle %0d, SHADOW_STATE %08h",
-           cyc_now(), beam, marked, state);
+  $display("[%0d] nav: beam %0d marked ready in cycle %0d with BUSY %0d, SHADOW_STATE %08h",
+           cyc_now(), beam, marked, busy, state);
   if (!swapped)
-    nav_fail($sformatf(
-             "training result of beam %0d with no handover queued not swapped at once", beam));
+    nav_fail($sformatf("beam %0d marked ready with no handover queued not swapped at once", beam));
 endtask
 
-// A handover switch and a bank swap of the new AHEAD beam on one frame boundary. The spare's
-// windows start far ahead, so its window stays in flight and every shadow it gets counts as a
-// training result. Its shadow, marked ready while the handover is queued, is swapped on the
-// handover's boundary.
+// A handover switch and a bank swap of the new AHEAD beam on one frame boundary. A shadow marked
+// ready while the handover is queued is swapped on the handover's boundary, every other swap at
+// once.
 task automatic nav_test_handover_swap();
   logic [31:0] status;
   logic [31:0] state;
   logic [31:0] map_before;
   logic [31:0] frame_next;
-  logic [31:0] train_stat;
   logic [63:0] boundary;
   logic [1:0] resp;
   int m0;
@@ -614,16 +611,15 @@ task automatic nav_test_handover_swap();
   nav_auto_bringup(m0, 480.0, 100.0 * real'(m0) - 0.040, 16384, 32'h0020_0801);
   nav_read(ADDR_BEAM_MAP, map_before);
   spare = int'(map_before[5:4]);
-  nav_software_ready(spare);
-  reg_write(beam_addr(spare, 16'h1C), 32'h4000_0000);
-  nav_training_swap_now(spare);
+  nav_swap_now(spare, 0);
+  nav_swap_now(spare, 1);
   for (int p = 0; p < N_BEAM; p++) begin
     nav_tid_last[p] = '0;
     nav_tid_changes[p] = 0;
   end
   nav_tid_on = 1;
 
-  // Wait for the handover to be queued, then for the spare's window to be in flight
+  // Wait for the handover to be queued, then mark the spare's free shadow ready
   for (int k = 0; k < 1500; k++) begin
     nav_read(NAV_HO_STATUS, status);
     if (status[28]) break;
@@ -637,19 +633,17 @@ task automatic nav_test_handover_swap();
   if (!status[28]) nav_fail("no handover queued");
   queued = 0;
   while (ts_now_model() + 64'd400 < boundary) begin
-    reg_read(beam_addr(spare, 16'h30), train_stat);
     nav_read(ADDR_SHADOW_STATE, state);
     if (state[2*spare+:2] == 2'd2) begin
       queued = 1;
       break;
     end
-    if (train_stat[11] && state[2*spare+:2] == 2'd0) begin
+    if (state[2*spare+:2] == 2'd0) begin
       bank = 1 - int'(state[16+spare]);
       for (int e = 0; e < N_ELEM; e++)
       axil_write(coef_addr(bank, spare, e, 0), 32'h0_2000 + 32'(64 * e), 4'hF, resp);
       axil_write(ADDR_SHADOW_CTRL, 32'd1 << spare, 4'hF, resp);
-      $display("[%0d] nav: spare beam %0d marked ready in its window, response %0d", cyc_now(),
-               spare, resp);
+      $display("[%0d] nav: spare beam %0d marked ready, response %0d", cyc_now(), spare, resp);
     end
     wait_cycles(20);
   end
@@ -1381,6 +1375,10 @@ task automatic nav_test_mast_pass(input int window_cycles, input int frame_len);
   nav_auto_bringup(3, speed, 300.0 - speed * real'(cycle0 - cyc_now()) / NAV_FS, frame_len,
                    32'h0F20_0801, 4'h7);
   mast_frames(longint'(nav_frame_cyc), longint'(frame_len), 8000);
+
+  // End the sample logs at INIT on the long run. From INIT on the check compares no sample, and
+  // keeps the register responses, the records and the residual from the NCO_PHASE reads.
+  if (window_cycles > 100000) u_log.stop_samples();
 
   // Sample the NCO frequency of the AHEAD beam by two phase reads
   start = cycle0 - 64'(window_cycles / 2);

@@ -82,11 +82,12 @@ page in `tools/`.
 | Clock, ASAP7 slow corner, default build | 400 MHz | layout estimate met by 25 ps; the netlist timed with ideal clocks and no buffering misses by 425.6 ps (correlator element scaling) | `make synth` (before the coefficient copies beside the multipliers) |
 | Size, default build | | 2,915,087 cells, 487,094 registers, 29 RAM macros, 475,725 um2 | `make synth` (same run) |
 | Deliberate one-line faults | 48 drawn | 39 caught, 1 proved equivalent, 1 waived, 7 not yet caught | `make mutants` |
-| Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 3.24 Hz rms (4 elements, 3 beams, 1 tap, frames of 20,000 samples, 80,000-sample window at closest approach, exact mast table) | `make test` (`nav_mast_pass`) |
+| Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 3.90 Hz rms in the default build (frames of 1 ms, 5 ms window at closest approach); 3.24 Hz rms in the reduced build (4 elements, 3 beams, 1 tap, frames of 20,000 samples, 80,000-sample window); both with an exact mast table | `make test-long` (`nav_mast_pass_long`), `make test` (`nav_mast_pass`) |
 
-The residual-frequency run uses a reduced build and short frames so that it
-fits CI. The default build with 1 ms frames over a 5 ms window (about 4.4
-million cycles) is in `make test-long` and has not been run. The known
+The residual-frequency run in CI uses a reduced build and short frames so
+that it fits CI. The default build with 1 ms frames over a 5 ms window
+(about 4.4 million cycles, ten minutes of simulation and one minute of
+checking) runs in `make test-long`. The known
 issues document in `doc/` gives synthesis per unit and lists every missed
 target, failing test and weakness. The full test command passed 102
 top-level tests with one listed known failure, the 137 unit testbench runs
