@@ -81,35 +81,56 @@ module lsbf_cordic #(
   wire [ANGLE_W-1:0] z_stage       [0:ITER];
   wire [        1:0] quadrant_stage[0:ITER];
 
+  // Direction of each micro-rotation, one copy for each of its three adders
+  wire [   ITER-1:0] dir_x;
+  wire [   ITER-1:0] dir_y;
+  wire [   ITER-1:0] dir_z;
+
   generate
     if (VECTOR != 0) begin : g_fold
-      reg [   XY_W-1:0] x_reg;
-      reg [   XY_W-1:0] y_reg;
-      reg [ANGLE_W-1:0] z_reg;
+      wire [   XY_W-1:0] y_fold = in_x[XY_W-1] ? -in_y : in_y;
+      reg  [   XY_W-1:0] x_reg;
+      reg  [   XY_W-1:0] y_reg;
+      reg  [ANGLE_W-1:0] z_reg;
+      (* keep *) reg dir_x_reg;
+      (* keep *) reg dir_y_reg;
+      (* keep *) reg dir_z_reg;
 
       // Fold the left half-plane onto the right
       always @(posedge clk) begin
         if (in_x[XY_W-1]) begin
           x_reg <= -in_x;
-          y_reg <= -in_y;
           z_reg <= in_angle + HALF_TURN;
         end else begin
           x_reg <= in_x;
-          y_reg <= in_y;
           z_reg <= in_angle;
         end
+        y_reg <= y_fold;
+      end
+
+      // Register the first direction beside the folded y
+      always @(posedge clk) begin
+        dir_x_reg <= y_fold[XY_W-1];
+        dir_y_reg <= y_fold[XY_W-1];
+        dir_z_reg <= y_fold[XY_W-1];
       end
 
       assign x_stage[0]        = x_reg;
       assign y_stage[0]        = y_reg;
       assign z_stage[0]        = z_reg;
       assign quadrant_stage[0] = 2'd0;
+      assign dir_x[0]          = dir_x_reg;
+      assign dir_y[0]          = dir_y_reg;
+      assign dir_z[0]          = dir_z_reg;
     end else begin : g_split
       // Split off the quadrant, iterate on the angle within it
       assign x_stage[0]        = in_x;
       assign y_stage[0]        = in_y;
       assign z_stage[0]        = {2'b00, in_angle[ANGLE_W-3:0]};
       assign quadrant_stage[0] = in_angle[ANGLE_W-1-:2];
+      assign dir_x[0]          = 1'b1;
+      assign dir_y[0]          = 1'b1;
+      assign dir_z[0]          = 1'b1;
     end
   endgenerate
 
@@ -119,30 +140,49 @@ module lsbf_cordic #(
       localparam [TABLE_FRAC-1:0] STEP_WIDE = atan_rounded(k);
       localparam [ANGLE_W-1:0] STEP = STEP_WIDE[TABLE_FRAC-1-:ANGLE_W];
 
-      wire positive;
       wire [XY_W-1:0] x_shift;
       wire [XY_W-1:0] y_shift;
+      wire [XY_W-1:0] x_next;
+      wire [XY_W-1:0] y_next;
+      wire [ANGLE_W-1:0] z_next;
       reg [XY_W-1:0] x_reg;
       reg [XY_W-1:0] y_reg;
       reg [ANGLE_W-1:0] z_reg;
       reg [1:0] quadrant_reg;
 
-      // Choose the direction of this micro-rotation
-      if (VECTOR != 0) begin : g_vector
-        assign positive = y_stage[k][XY_W-1];
-      end else begin : g_rotate
-        assign positive = ~z_stage[k][ANGLE_W-1];
-      end
-
       assign x_shift = $unsigned($signed(x_stage[k]) >>> k);
       assign y_shift = $unsigned($signed(y_stage[k]) >>> k);
 
       // Add or subtract with one adder each, inverting and carrying in
+      assign x_next = x_stage[k] + (y_shift ^ {XY_W{dir_x[k]}}) + {{(XY_W - 1) {1'b0}}, dir_x[k]};
+      assign y_next = y_stage[k] + (x_shift ^ {XY_W{~dir_y[k]}}) + {{(XY_W - 1) {1'b0}}, ~dir_y[k]};
+      assign z_next = z_stage[k] + (STEP ^ {ANGLE_W{dir_z[k]}}) + {{(ANGLE_W - 1) {1'b0}}, dir_z[k]};
+
       always @(posedge clk) begin
-        x_reg <= x_stage[k] + (y_shift ^ {XY_W{positive}}) + {{(XY_W - 1) {1'b0}}, positive};
-        y_reg <= y_stage[k] + (x_shift ^ {XY_W{~positive}}) + {{(XY_W - 1) {1'b0}}, ~positive};
-        z_reg <= z_stage[k] + (STEP ^ {ANGLE_W{positive}}) + {{(ANGLE_W - 1) {1'b0}}, positive};
+        x_reg <= x_next;
+        y_reg <= y_next;
+        z_reg <= z_next;
         quadrant_reg <= quadrant_stage[k];
+      end
+
+      // Choose the direction of the next micro-rotation, one kept copy per adder
+      // A single flop would drive the inversion and carry-in of all three
+      // adders, about 2 XY_W + ANGLE_W loads.
+      if (k < ITER - 1) begin : g_direction
+        wire direction = (VECTOR != 0) ? y_next[XY_W-1] : ~z_next[ANGLE_W-1];
+        (* keep *)reg  dir_x_reg;
+        (* keep *)reg  dir_y_reg;
+        (* keep *)reg  dir_z_reg;
+
+        always @(posedge clk) begin
+          dir_x_reg <= direction;
+          dir_y_reg <= direction;
+          dir_z_reg <= direction;
+        end
+
+        assign dir_x[k+1] = dir_x_reg;
+        assign dir_y[k+1] = dir_y_reg;
+        assign dir_z[k+1] = dir_z_reg;
       end
 
       assign x_stage[k+1]        = x_reg;
