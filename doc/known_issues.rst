@@ -180,61 +180,99 @@ Weaknesses
        testbenches, which run their cases one after another, and in the
        recheck of 39 caught deliberate faults.
    * - Synthesis timing
-     - The full default build (``make synth``, before the coefficient
-       copies) meets 400 MHz by the layout estimate (25 ps) but misses by
-       425.6 ps with ideal clocks and no buffering. Hold is not timed. The
-       coefficient copies beside the multipliers are synthesized only at the
-       smallest build, where the coefficient path is no longer the worst. The
-       figures per unit, from that run:
+     - The full default build was synthesized once, before the timing
+       fixes (``make synth``): 2.9 million cells, the layout estimate met
+       by 25 ps, and the netlist timed with ideal clocks and no buffering
+       missed by 425.6 ps in the correlator. Synthesis builds every path
+       just fast enough for its own layout estimate and trades the rest for
+       area, so products and wide sums came out as ripple chains. The
+       synthesis constraints now carry a 300 ps setup margin, and the
+       second attempt synthesized each top-level unit on its own at the
+       default parameters after the fixes (``make synth-unit``, every data
+       port at 250 ps). The ideal-clock slack is against 2,500 ps, and the
+       layout estimate includes the margin. Three units still miss with
+       ideal clocks, by 37.0 ps at worst, and four miss the layout estimate
+       within the margin, so each would still meet 2,500 ps by it. The
+       full design was not synthesized again, because the run after the
+       coefficient copies ran out of memory at 11 GB, so the paths between
+       units are timed only at the unit ports. Hold is not timed, and place
+       and route has not been run.
 
        .. list-table::
           :header-rows: 1
 
           * - Unit
             - Cells
-            - Worst slack (ps)
+            - Ideal-clock slack (ps)
+            - Layout estimate with margin (ps)
             - Worst path
           * - correlator
-            - 801,834
-            - -425.6
-            - element scaling shift
+            - 850,814
+            - -33.2
+            - -184
+            - element sample line into the element products of all four lanes
           * - solver
-            - 452,676
-            - -224.6
-            - lane product
-          * - geometry
-            - 50,724
-            - -232.2
-            - navigation input to the age test
+            - 428,260
+            - -37.0
+            - -116
+            - replayed CORDIC step of a Givens rotation, whose direction bit drives both rotations' adders
           * - spreader
-            - 776,833
-            - -199.6
-            - transmit rotator multiplier
-          * - generator
-            - 58,431
-            - -181.3
-            - delay product
-          * - rotator
-            - 12,165
-            - -148.9
-            - sample register into the multiplier
-          * - ingest
-            - 60,792
-            - -100.1
-            - gain register into the multiplier
+            - 801,102
+            - -29.6
+            - +6
+            - element coefficient register into two products' recoders
           * - combiner
-            - 496,873
-            - -72.9
-            - coefficient register into the multiplier
+            - 501,410
+            - +38.6
+            - -11
+            - four-term sum of the complex multiplier
+          * - generator
+            - 61,111
+            - +219.3
+            - -14
+            - Lagrange tap product
+          * - ingest
+            - 66,779
+            - +81.1
+            - +11
+            - gain copy into its product
+          * - rotator
+            - 13,332
+            - +151.9
+            - +8
+            - operand copy into its product
+          * - geometry
+            - 68,978
+            - +194.8
+            - +3
+            - range CORDIC step
           * - tracker
-            - 13,115
-            - -35.9
-            - frequency sum
+            - 12,843
+            - +236.2
+            - +23
+            - automatic mode into the loop times
           * - time base
-            - 2,126
-            - -32.1
+            - 2,335
+            - +234.6
+            - +2
             - frame length into the next boundary
-          * - handover, sequencer, registers, banks
-            - 165,005
-            - met
-            -
+          * - sequencer
+            - 27,822
+            - +252.1
+            - +10
+            - now into the insertion compare
+          * - handover
+            - 6,079
+            - +159.5
+            - +8
+            - direction into the re-steer step
+          * - coefficient banks
+            - 86,130
+            - +1,000.6
+            - +848
+            - bank write decode
+          * - registers, windows, slave, beam state and output, manual timer
+            - 26,976
+            - +269.7
+            - +30
+            - manual timer start tag

@@ -79,8 +79,8 @@ page in `tools/`.
 | The same at `N_ELEM` 32 | 12,800 cycles or fewer | 12,107 cycles | `make test` (`adapt_train` with `N_ELEM=32`) |
 | Solver alone, four beams, first result request to last result | | 4,381 (N=4), 7,763 (N=16), 7,557 (N=23), 10,379 (N=32) cycles | `make units` (solver `interleave`) |
 | Output SINR against a float64 MVDR on the same snapshots and loading | within 0.5 dB on 95% of 200 scenarios | 200 of 200, largest difference 0.002 dB | `make sinr-full` (CI runs 24 with `make sinr`) |
-| Clock, ASAP7 slow corner, default build | 400 MHz | layout estimate met by 25 ps; the netlist timed with ideal clocks and no buffering misses by 425.6 ps (correlator element scaling) | `make synth` (before the coefficient copies beside the multipliers) |
-| Size, default build | | 2,915,087 cells, 487,094 registers, 29 RAM macros, 475,725 um2 | `make synth` (same run) |
+| Clock, ASAP7 slow corner, default build | 400 MHz | each unit on its own, synthesized with a 300 ps setup margin: ideal-clock worst slack -37.0 ps (solver), -33.2 ps (correlator), -29.6 ps (spreader), every other unit met; layout estimate, which includes the margin, -184 ps at worst (correlator), so no unit uses more than 184 ps of the margin | `make synth-unit` for each unit |
+| Size, default build | | 2,953,971 cells, summed over the units synthesized on their own | `make synth-unit` for each unit |
 | Deliberate one-line faults | 48 drawn | 39 caught, 1 proved equivalent, 1 waived, 7 not yet caught | `make mutants` |
 | Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 3.90 Hz rms in the default build (frames of 1 ms, 5 ms window at closest approach); 3.24 Hz rms in the reduced build (4 elements, 3 beams, 1 tap, frames of 20,000 samples, 80,000-sample window); both with an exact mast table | `make test-long` (`nav_mast_pass_long`), `make test` (`nav_mast_pass`) |
 
