@@ -57,12 +57,49 @@ Targets with little margin
 Checks not run yet
 ------------------
 
-Line and branch coverage, formal proofs in CI, place and route
-(``make pnr``), equivalence of the routed netlist and the gate-level test from
-unknown state are not run yet. The bounded proof of the sequencer, time base
-and beam state rules (``make formal``, depth 20, about 15 minutes) is outside
-CI. The 200 SINR scenarios run outside CI (``make sinr-full``, about one
-minute on eight idle cores); CI runs the first 24.
+Formal proofs in CI, place and route (``make pnr``), equivalence of the
+routed netlist and the gate-level test from unknown state are not run yet.
+The bounded proof of the sequencer, time base and beam state rules (``make
+formal``, depth 20, about 15 minutes) is outside CI. The 200 SINR scenarios
+run outside CI (``make sinr-full``, about one minute on eight idle cores); CI
+runs the first 24.
+
+Line and branch coverage is measured outside CI with ``make vl-all``, which
+merges the passed Verilator runs and prints the figures of the files under
+``rtl/``. Two kinds of points are left out, each for a reason. The testbench,
+the checkers and the macro models are switched off in ``dv/vl/coverage.vlt``,
+because no design test is meant to close them. Functions that are called only
+in parameter declarations or from other such functions run while the design
+is elaborated and never in a test, so the coverage script finds them in the
+source and names them in its output (16 functions in six files).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Lines
+     - Branches
+   * - Each point once in the source
+     - 98.3% (1,176 of 1,196)
+     - 97.1% (1,409 of 1,451)
+   * - Each point in each instance and parameter set
+     - 82.7% (6,894 of 8,340)
+     - 72.2% (7,654 of 10,599)
+
+Counted once in the source, the lowest files are ``lsbf_ho_decide.v`` (78%
+of lines), ``lsbf_coef_gen_scale.v`` (84%), ``lsbf_tracker.v`` (90% of lines,
+72% of branches), ``lsbf_geo_beam.v`` (93%) and ``lsbf_coef_gen_txg.v``
+(93%). Counted in each instance, they are ``lsbf_beam_bits.vh`` (42%),
+``lsbf_solver_beam_seq.v`` (48%), ``lsbf_geo_round.v`` (61%),
+``lsbf_regs_adapt.v`` (66%) and ``lsbf_tracker.v`` (70%).
+
+The whole run takes about 6,500 s of CPU time for 14 of the 15 builds (the
+largest one more), 2,300 s for the tests, and so about three CPU hours in
+all. On four cores of a shared machine whose load stayed between 15 and 100
+it did not finish in two hours. On eight idle cores it would need an estimated 25 minutes, which leaves no room next to the simulator tests in the CI budget
+of half an hour, so it stays outside CI. The default build alone (550 s of
+CPU time to build, about 1,700 s for its 69 tests) would take about five
+minutes on eight cores.
 
 Weaknesses
 ----------
@@ -164,16 +201,43 @@ Weaknesses
        ``m46`` (a partial product of the tracker's multiplier subtracted)
        survived every test of the quick list. None is analysed or proved
        equivalent yet.
+   * - Transmit bank-select checks
+     - In a copy of the RTL where every beam's transmit coefficient select,
+       or its transmit gain select, is taken from beam 0, no checker
+       assertion fires in ``tx_random`` or ``tx_timed``. Whether the
+       model comparison of those tests fails on it was not recorded.
    * - Verilator
-     - Every test area builds under Verilator in four to six minutes. Most
-       tests fail there on ``a_free_to_ready`` of the beam state checker,
-       whose ``$past`` of a signal declared in a generate block Verilator
-       5.052 reads from the first block for every block. A 40-line case
-       reproduces it (``make vl-past-repro``). The parameter variants are not
-       built yet, and a merged coverage figure from the passing runs (72.0%
-       of lines, 68.6% of branches) covers only part of the suite. The whole
-       Verilator run needs about 20 minutes on eight cores, so it stays
-       outside CI.
+     - ``make vl-all`` builds one Verilator bench per parameter set of the
+       test lists (15 benches, each holding the tests of every area), runs
+       every list entry on them with assertions on and merges the coverage of
+       the passed tests (``make vl-coverage``). Of the 103 list entries, 99 pass,
+       ``ctl_tsload`` fails for the second fault below, and the three
+       entries of the largest build (``N_ELEM=32``, ``N_BEAM=4``,
+       ``N_TAP=5``) were not run because its bench was still compiling at
+       the end of the run. Verilator draws other random values than the simulator for the same seed, so its runs
+       are further scenarios and not repeats (``adapt_phase``, a known failure
+       in the simulator, passes there).
+
+       Two faults of Verilator 5.052 are known, each with a reduced case.
+       The first reads a signal declared inside a generate block from the
+       first block in every block wherever its past value is sampled:
+       ``$past``, ``$rose``, ``$fell``, ``$stable``, ``$changed`` and the
+       antecedent of ``|=>`` (``make vl-past-repro``). The checkers therefore
+       keep every per-beam signal that such an operator reads in a
+       module-level vector, and a new checker must do the same. The second
+       loses a nonblocking assignment that a process makes after it was
+       resumed, when an earlier one of the same process to the same variable
+       is pending in that time step (``make vl-nba-repro``). The AXI4-Lite
+       master of the testbench clears and sets its ready that way between
+       back-to-back transfers, so each register access takes a cycle more
+       (bring-up ends at cycle 2,493 instead of 2,095), and ``ctl_tsload``
+       misses the window of its second load by one cycle.
+
+       The benches are compiled without optimization and run at about 480
+       cycles per second of CPU time. ``rx_counter_saturation`` (69,091
+       cycles, 144 s of CPU time) ends within the runner's 900 s limit only
+       while it gets more than a sixth of a core, which is why it timed out
+       on a loaded machine before.
    * - CI time
      - The test command took 24 minutes on eight cores in a clean clone,
        more than twice the ten minutes aimed at, mostly in the unit

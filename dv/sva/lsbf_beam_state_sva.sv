@@ -42,7 +42,6 @@ module lsbf_beam_state_sva #(
 
   logic [N_BEAM-1:0] ctrl_bad;
   logic [`LSBF_MAP_W-1:0] map_unused;
-  logic [N_BEAM-1:0] swapped_all;
 
 
   // Mark the reserved map bits and the fields of ports that are not built
@@ -57,6 +56,13 @@ module lsbf_beam_state_sva #(
   end
 
 `ifndef FORMAL
+  // Keep every per-beam signal that a $past or a |=> antecedent reads at module level.
+  // Under Verilator 5.052 such a signal is read from the first generate block in every block.
+  logic [N_BEAM-1:0][SHADOW_W-1:0] state;
+  logic [N_BEAM-1:0] to_ready;
+  logic [N_BEAM-1:0] to_free;
+  logic [N_BEAM-1:0] swapped;
+
   // Check the control write verdict
   a_err_with_write :
   assert property (@(posedge clk) disable iff (!rst_n) sw_ctrl_err |-> sw_ctrl_we);
@@ -81,100 +87,96 @@ module lsbf_beam_state_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (beam_map & map_unused) == '0);
 
   a_swap_done :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> swap_done == $past(
-      swapped_all != '0
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> swap_done == $past(swapped != '0));
 
   generate
     for (genvar b = 0; b < N_BEAM; b++) begin : g_beam
-      wire [SHADOW_W-1:0] state = shadow_state[b*SHADOW_W+:SHADOW_W];
-      wire to_ready = gen_ready[b] || (sw_ctrl_we && sw_ready[b]);
-      wire to_free = ho_discard[b] || (sw_ctrl_we && sw_discard[b]) || ctl_rst_start;
-      wire swapped = (state == QUEUED) && apply_swap[b];
-
-      assign swapped_all[b] = swapped;
-      assign ctrl_bad[b] = (sw_ready[b] && state != FREE) ||
-          (sw_discard[b] && (state != READY || swap_queued[b]));
+      assign state[b] = shadow_state[b*SHADOW_W+:SHADOW_W];
+      assign to_ready[b] = gen_ready[b] || (sw_ctrl_we && sw_ready[b]);
+      assign to_free[b] = ho_discard[b] || (sw_ctrl_we && sw_discard[b]) || ctl_rst_start;
+      assign swapped[b] = (state[b] == QUEUED) && apply_swap[b];
+      assign ctrl_bad[b] = (sw_ready[b] && state[b] != FREE) ||
+          (sw_discard[b] && (state[b] != READY || swap_queued[b]));
 
       // Allow only the transitions of the shadow table
       a_free_exit :
       assert property (@(posedge clk) disable iff (!rst_n)
-          state == FREE |=> state inside {FREE, READY});
+          state[b] == FREE |=> state[b] inside {FREE, READY});
 
       a_ready_exit :
       assert property (@(posedge clk) disable iff (!rst_n)
-          state == READY |=> state inside {READY, QUEUED, FREE});
+          state[b] == READY |=> state[b] inside {READY, QUEUED, FREE});
 
       a_queued_exit :
       assert property (@(posedge clk) disable iff (!rst_n)
-          state == QUEUED |=> state inside {QUEUED, GUARD, READY, FREE});
+          state[b] == QUEUED |=> state[b] inside {QUEUED, GUARD, READY, FREE});
 
       a_guard_exit :
       assert property (@(posedge clk) disable iff (!rst_n)
-          state == GUARD |=> state inside {GUARD, FREE});
+          state[b] == GUARD |=> state[b] inside {GUARD, FREE});
 
       // Tie each transition to its cause
       a_free_to_ready :
       assert property (@(posedge clk) disable iff (!rst_n)
-          state == FREE && !ctl_rst_start |=> (state == READY) == $past(
-          to_ready
+          state[b] == FREE && !ctl_rst_start |=> (state[b] == READY) == $past(
+          to_ready[b]
       ));
 
       a_ready_to_queued :
       assert property (@(posedge clk) disable iff (!rst_n)
-          state == READY |=> (state == QUEUED) == $past(
+          state[b] == READY |=> (state[b] == QUEUED) == $past(
           swap_queued[b]
       ));
 
       a_ready_to_free :
       assert property (@(posedge clk) disable iff (!rst_n)
-          state == READY && !swap_queued[b] |=> (state == FREE) == $past(
-          to_free
+          state[b] == READY && !swap_queued[b] |=> (state[b] == FREE) == $past(
+          to_free[b]
       ));
 
       a_queued_to_guard :
       assert property (@(posedge clk) disable iff (!rst_n)
-          state == QUEUED |=> (state == GUARD) == $past(
+          state[b] == QUEUED |=> (state[b] == GUARD) == $past(
           apply_swap[b]
       ));
 
       a_queued_to_ready :
       assert property (@(posedge clk) disable iff (!rst_n)
-          state == QUEUED && !apply_swap[b] && !ctl_rst_start |=> (state == READY) == $past(
+          state[b] == QUEUED && !apply_swap[b] && !ctl_rst_start |=> (state[b] == READY) == $past(
           swap_cancel[b]
       ));
 
       a_queued_to_free :
       assert property (@(posedge clk) disable iff (!rst_n)
-          state == QUEUED && !apply_swap[b] |=> (state == FREE) == $past(
+          state[b] == QUEUED && !apply_swap[b] |=> (state[b] == FREE) == $past(
           ctl_rst_start
       ));
 
       a_guard_length :
       assert property (@(posedge clk) disable iff (!rst_n)
-          state != GUARD ##1 state == GUARD |-> state == GUARD [* GUARD_LEN] ##1 state == FREE);
+          state[b] != GUARD ##1 state[b] == GUARD |-> state[b] == GUARD [* GUARD_LEN] ##1 state[b] == FREE);
 
       // Flip the master select only on an applied swap
       a_master_flip :
       assert property (@(posedge clk) disable iff (!rst_n) master_sel[b] != $past(
           master_sel[b]
       ) |-> $past(
-          swapped
+          swapped[b]
       ));
 
       a_master_flips :
-      assert property (@(posedge clk) disable iff (!rst_n) swapped |=> master_sel[b] != $past(
+      assert property (@(posedge clk) disable iff (!rst_n) swapped[b] |=> master_sel[b] != $past(
           master_sel[b]
       ));
 
       // Hold the control write to the states before the change
       a_err_ready :
       assert property (@(posedge clk) disable iff (!rst_n)
-          sw_ctrl_we && sw_ready[b] && state != FREE |-> sw_ctrl_err);
+          sw_ctrl_we && sw_ready[b] && state[b] != FREE |-> sw_ctrl_err);
 
       a_err_discard :
       assert property (@(posedge clk) disable iff (!rst_n)
-          sw_ctrl_we && sw_discard[b] && (state != READY || swap_queued[b]) |-> sw_ctrl_err);
+          sw_ctrl_we && sw_discard[b] && (state[b] != READY || swap_queued[b]) |-> sw_ctrl_err);
     end
   endgenerate
 

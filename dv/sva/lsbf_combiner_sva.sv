@@ -105,23 +105,33 @@ module lsbf_coef_bank_sva #(
   ))
   else $error("shift select does not follow the coefficient select");
 
+  // Pick the selected banks at module level, because Verilator 5.052 takes the $past of a
+  // signal declared inside a generate block from the first block in every block
+  logic [N_BEAM-1:0][ BEAM_W-1:0] coef_picked;
+  logic [N_BEAM-1:0][SHIFT_W-1:0] shift_picked;
+  logic [N_BEAM-1:0][ BEAM_W-1:0] tx_coef_picked;
+  logic [N_BEAM-1:0][  TXG_W-1:0] tx_gain_picked;
+
   for (genvar beam = 0; beam < N_BEAM; beam++) begin : g_beam
     wire [ BEAM_W-1:0] bank0_coef = store[beam*BEAM_W+:BEAM_W];
     wire [ BEAM_W-1:0] bank1_coef = store[BANK_W+beam*BEAM_W+:BEAM_W];
     wire [SHIFT_W-1:0] bank0_shift = shift_regs[(2*beam)*SHIFT_W+:SHIFT_W];
     wire [SHIFT_W-1:0] bank1_shift = shift_regs[(2*beam+1)*SHIFT_W+:SHIFT_W];
 
+    assign coef_picked[beam]  = coef_sel[beam] ? bank1_coef : bank0_coef;
+    assign shift_picked[beam] = shift_sel[beam] ? bank1_shift : bank0_shift;
+
     a_coef_mux :
     assert property (@(posedge clk) disable iff (!rst_n)
         age >= 1 |-> comb_coef[beam*BEAM_W+:BEAM_W] == $past(
-        coef_sel[beam] ? bank1_coef : bank0_coef
+        coef_picked[beam]
     ))
     else $error("beam %0d coefficients are not the selected bank", beam);
 
     a_shift_mux :
     assert property (@(posedge clk) disable iff (!rst_n)
         age >= 1 |-> comb_shift[beam*SHIFT_W+:SHIFT_W] == $past(
-        shift_sel[beam] ? bank1_shift : bank0_shift
+        shift_picked[beam]
     ))
     else $error("beam %0d shift is not the selected bank", beam);
   end
@@ -166,17 +176,20 @@ module lsbf_coef_bank_sva #(
     wire [ TXG_W-1:0] bank0_gain = txg_regs[(2*beam)*TXG_W+:TXG_W];
     wire [ TXG_W-1:0] bank1_gain = txg_regs[(2*beam+1)*TXG_W+:TXG_W];
 
+    assign tx_coef_picked[beam] = tx_coef_sel[beam] ? bank1_coef : bank0_coef;
+    assign tx_gain_picked[beam] = tx_gain_sel[beam] ? bank1_gain : bank0_gain;
+
     a_tx_coef_mux :
     assert property (@(posedge clk) disable iff (!rst_n)
         age >= 1 |-> tx_coef[beam*BEAM_W+:BEAM_W] == $past(
-        tx_coef_sel[beam] ? bank1_coef : bank0_coef
+        tx_coef_picked[beam]
     ))
     else $error("beam %0d transmit coefficients are not the selected bank", beam);
 
     a_tx_gain_mux :
     assert property (@(posedge clk) disable iff (!rst_n)
         age >= 1 |-> tx_gain[beam*TXG_W+:TXG_W] == $past(
-        tx_gain_sel[beam] ? bank1_gain : bank0_gain
+        tx_gain_picked[beam]
     ))
     else $error("beam %0d transmit gain is not the selected bank", beam);
   end

@@ -1,12 +1,12 @@
 #!/usr/bin/env python3
-"""Verilator benches per test area."""
+"""Verilator benches per parameter set."""
 
 import argparse
 import glob
 import os
-import resource
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -14,26 +14,21 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 
 from run_tests import config_name, read_lists  # noqa: E402
 
-# Test files each area's bench compiles. The adaptive tests call control helpers and the
-# navigation tests call transmit helpers. Every other area's file is shadowed by an empty
-# dispatcher in dv/vl/skip, found first because its -I comes ahead of the bench's +incdir.
-AREAS = {
-    "rx": ["rx"],
-    "ctl": ["ctl"],
-    "adapt": ["ctl", "adapt"],
-    "tx": ["tx"],
-    "nav": ["tx", "nav"],
-}
-ALL_AREAS = ["rx", "ctl", "adapt", "tx", "nav"]
-SOURCE_DIRS = ["rtl", "dv/tb", "dv/sva", "dv/macros", "dv/vl/skip"]
+# Every bench holds the tests of every area. The runner looks a bench up by area and
+# parameter set, so each area's folder links to the shared bench.
+SOURCE_DIRS = ["rtl", "dv/tb", "dv/sva", "dv/macros"]
 SOURCE_FILES = ["dv/sim.f", "dv/tb.f", "dv/sva.f", "dv/vl/coverage.vlt"]
+SHARED = "all"
+
+# Wait for this much free memory before a build starts
+MEMORY_NEEDED_KB = 3 * 1024 * 1024
 
 FLAGS = [
     "--binary", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TICKCOUNT",
-    "--output-split-cfuncs", "2000",
+    "--output-split", "5000", "--output-split-cfuncs", "2000",
     "--top-module", "tb_lsbf", "-o", "Vtb",
 ]
 
@@ -49,76 +44,137 @@ def newest_source():
     return newest
 
 
-def command_of(area, overrides, folder, args):
-    command = ["verilator"] + FLAGS + ["--Mdir", folder, "--build-jobs", str(args.jobs),
-                                       "-j", str(args.jobs),
-                                       "-MAKEFLAGS", f"OPT_FAST={args.opt} OPT_SLOW=-O0 OPT_GLOBAL={args.opt}"]
-    for other in ALL_AREAS:
-        if other not in AREAS[area]:
-            command.append(f"-Idv/vl/skip/{other}")
+def memory_available_kb():
+    with open("/proc/meminfo") as handle:
+        for line in handle:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1])
+    return 0
+
+
+def command_of(overrides, folder, jobs, opt):
+    command = ["verilator"] + FLAGS + ["--Mdir", folder, "--build-jobs", str(jobs), "-j", str(jobs),
+                                       "-MAKEFLAGS", f"OPT_FAST={opt} OPT_SLOW=-O0 OPT_GLOBAL={opt}"]
     for item in overrides:
         command.append(f"-G{item}")
     return command + ["dv/vl/coverage.vlt", "-f", "dv/sim.f", "-f", "dv/tb.f"]
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--build", default="build/vl")
-    parser.add_argument("--jobs", type=int, default=4)
-    # Compile unoptimized, because gcc spends most of the build on the design's large
-    # evaluation functions and the test runs are short
-    parser.add_argument("--opt", default="-O0")
-    parser.add_argument("--lists", default=os.path.join(ROOT, "dv/tests/*.list"))
-    parser.add_argument("--area", action="append", help="build only these areas")
-    args = parser.parse_args()
-    args.build = os.path.abspath(args.build)
-
-    # Collect the builds the lists need
-    builds = []
-    for test in read_lists(args.lists):
+def parameter_sets(lists):
+    """Parameter sets of the lists, largest last, with the areas that use each."""
+    found = {}
+    for test in read_lists(lists):
         area = os.path.splitext(test["list"])[0]
-        if area not in AREAS:
-            raise SystemExit(f"verilate: no build rule for the tests of {test['list']}")
-        key = (area, tuple(test["overrides"]))
-        if key not in builds and (not args.area or area in args.area):
-            builds.append(key)
-    print(f"verilate: {len(builds)} builds in {args.build}", flush=True)
+        found.setdefault(tuple(test["overrides"]), set()).add(area)
 
-    newest = newest_source()
-    failed = []
-    os.makedirs(args.build, exist_ok=True)
-    for number, (area, overrides) in enumerate(builds, 1):
-        name = f"{area}/{config_name(list(overrides))}"
-        folder = os.path.join(args.build, area, config_name(list(overrides)))
-        binary = os.path.join(folder, "Vtb")
-        if os.path.isfile(binary) and os.path.getmtime(binary) > newest:
-            print(f"verilate: [{number}/{len(builds)}] {name} up to date", flush=True)
-            continue
+    def size(overrides):
+        values = {"N_ELEM": 16, "N_BEAM": 4, "N_TAP": 3}
+        for item in overrides:
+            name, value = item.split("=")
+            if name in values:
+                values[name] = int(value)
+        return values["N_ELEM"] * values["N_BEAM"] * values["N_TAP"]
 
-        # Verilate and compile, keeping the log beside the build
-        print(f"verilate: [{number}/{len(builds)}] {name} building", flush=True)
-        os.makedirs(folder, exist_ok=True)
-        if os.path.isfile(binary):
-            os.remove(binary)
-        start = time.time()
-        cpu_start = resource.getrusage(resource.RUSAGE_CHILDREN)
-        with open(os.path.join(folder, "build.log"), "w") as log:
-            result = subprocess.run(command_of(area, overrides, folder, args), cwd=ROOT,
-                                    stdout=log, stderr=subprocess.STDOUT)
-        seconds = time.time() - start
-        cpu_end = resource.getrusage(resource.RUSAGE_CHILDREN)
-        cpu = (cpu_end.ru_utime - cpu_start.ru_utime) + (cpu_end.ru_stime - cpu_start.ru_stime)
-        state = "built" if result.returncode == 0 and os.path.isfile(binary) else "FAILED"
+    # Build the default first, because most tests use it
+    return sorted(found.items(), key=lambda item: (item[0] != (), size(item[0])))
+
+
+def link_areas(build, overrides, areas):
+    name = config_name(list(overrides))
+    for area in areas:
+        os.makedirs(os.path.join(build, area), exist_ok=True)
+        link = os.path.join(build, area, name)
+        if os.path.islink(link) or os.path.exists(link):
+            if os.path.realpath(link) == os.path.realpath(os.path.join(build, SHARED, name)):
+                continue
+            os.remove(link)
+        os.symlink(os.path.join("..", SHARED, name), link)
+
+
+def build_one(number, count, overrides, args, newest, lock, failed):
+    name = config_name(list(overrides))
+    folder = os.path.join(args.build, SHARED, name)
+    binary = os.path.join(folder, "Vtb")
+    if os.path.isfile(binary) and os.path.getmtime(binary) > newest:
+        print(f"verilate: [{number}/{count}] {name} up to date", flush=True)
+        return
+
+    # Start only with enough memory left for the C++ compile
+    while memory_available_kb() < MEMORY_NEEDED_KB:
+        print(f"verilate: [{number}/{count}] {name} waiting for memory", flush=True)
+        time.sleep(30)
+
+    # Verilate and compile, keeping the log beside the build
+    print(f"verilate: [{number}/{count}] {name} building", flush=True)
+    os.makedirs(folder, exist_ok=True)
+    if os.path.isfile(binary):
+        os.remove(binary)
+    start = time.time()
+    with open(os.path.join(folder, "build.log"), "w") as log:
+        process = subprocess.Popen(command_of(overrides, folder, args.jobs // args.parallel, args.opt),
+                                   cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    seconds = time.time() - start
+    cpu = usage.ru_utime + usage.ru_stime
+    state = "built" if process.returncode == 0 and os.path.isfile(binary) else "FAILED"
+    with lock:
         if state == "FAILED":
             failed.append(name)
-        print(f"verilate: [{number}/{len(builds)}] {name} {state} in {seconds:.0f} s, "
+        print(f"verilate: [{number}/{count}] {name} {state} in {seconds:.0f} s, "
               f"{cpu:.0f} s of CPU", flush=True)
         with open(os.path.join(args.build, "build_times.txt"), "a") as times:
             times.write(f"{name} {state} {seconds:.0f} {cpu:.0f}\n")
 
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/vl")
+    parser.add_argument("--jobs", type=int, default=4, help="cores for all builds together")
+    parser.add_argument("--parallel", type=int, default=2, help="builds at once")
+    # Compile unoptimized, because gcc spends most of the build on the design's large
+    # evaluation functions
+    parser.add_argument("--opt", default="-O0")
+    parser.add_argument("--lists", default=os.path.join(ROOT, "dv/tests/*.list"))
+    parser.add_argument("--only", action="append", help="build only these parameter sets")
+    args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
+    args.parallel = max(1, min(args.parallel, args.jobs))
+
+    # Collect the builds the lists need
+    builds = parameter_sets(args.lists)
+    if args.only:
+        builds = [item for item in builds if config_name(list(item[0])) in args.only]
+    print(f"verilate: {len(builds)} builds in {args.build}, {args.parallel} at a time "
+          f"on {args.jobs} cores", flush=True)
+
+    newest = newest_source()
+    failed = []
+    lock = threading.Lock()
+    os.makedirs(args.build, exist_ok=True)
+    pending = list(enumerate(builds, 1))
+
+    # Take the next build whenever a worker is free
+    def worker():
+        while True:
+            with lock:
+                if not pending:
+                    return
+                number, (overrides, areas) = pending.pop(0)
+            build_one(number, len(builds), overrides, args, newest, lock, failed)
+            link_areas(args.build, overrides, sorted(areas))
+
+    start = time.time()
+    threads = [threading.Thread(target=worker) for _ in range(args.parallel)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
     for name in failed:
         print(f"verilate: failed {name}, see its build.log")
-    print(f"verilate: {len(builds) - len(failed)} built, {len(failed)} failed")
+    print(f"verilate: {len(builds) - len(failed)} built, {len(failed)} failed "
+          f"in {time.time() - start:.0f} s")
     return 1 if failed else 0
 
 

@@ -2,27 +2,41 @@
 
 VL_BUILD ?= $(BUILD)/vl
 VL_JOBS ?= 4
+VL_PARALLEL ?= 2
 VL_OPT ?= -O0
 VL_RINIT = +verilator+rand+reset+2
 
-.PHONY: verilate vl-test vl-coverage vl-past-repro
+.PHONY: verilate vl-test vl-coverage vl-all vl-past-repro vl-nba-repro
 
-# Build one bench per test area and parameter set of the lists
+# Build one bench per parameter set of the lists, each holding every test
 verilate:
-	$(PYTHON) dv/vl/verilate.py --build $(VL_BUILD)/bench --jobs $(VL_JOBS) --opt=$(VL_OPT)
+	$(PYTHON) dv/vl/verilate.py --build $(VL_BUILD)/bench --jobs $(VL_JOBS) --parallel $(VL_PARALLEL) \
+	  --opt=$(VL_OPT)
 
 # Run the lists on the built benches with assertions on, through the same log check
 vl-test: verilate
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(VL_BUILD)/tests \
-	  --verilated $(VL_BUILD)/bench --rinit "$(VL_RINIT)" $(TESTS)
+	set -o pipefail; $(PYTHON) dv/run_tests.py --jobs $(VL_JOBS) --build $(VL_BUILD)/tests \
+	  --verilated $(VL_BUILD)/bench --rinit "$(VL_RINIT)" $(TESTS) | tee $(VL_BUILD)/tests.log
 
-# Merge the coverage of every run and print line and branch totals
+# Merge the coverage of the passed tests and print line and branch totals of the design
 vl-coverage:
-	$(PYTHON) dv/vl/coverage.py --tests $(VL_BUILD)/tests --out $(VL_BUILD)/coverage
+	$(PYTHON) dv/vl/coverage.py --tests $(VL_BUILD)/tests --passed $(VL_BUILD)/tests.log \
+	  --out $(VL_BUILD)/coverage
 
-# Reduced case of the $past fault behind two checker failures, fails while Verilator has it
+# Whole run: build, every test, then coverage of the passed ones even when a test failed
+vl-all:
+	status=0; $(MAKE) vl-test || status=1; $(MAKE) vl-coverage || status=1; exit $$status
+
+# Reduced case of the $past fault, fails while Verilator has it
 vl-past-repro:
 	mkdir -p $(VL_BUILD)
 	verilator --binary --timing --assert -Wno-fatal -j $(VL_JOBS) --top-module past_generate \
 	  --Mdir $(VL_BUILD)/past_generate dv/vl/past_generate.sv
-	$(VL_BUILD)/past_generate/Vpast_generate
+	$(VL_BUILD)/past_generate/Vpast_generate +verilator+error+limit+100
+
+# Reduced case of the nonblocking assignment order fault behind the slower register access
+vl-nba-repro:
+	mkdir -p $(VL_BUILD)
+	verilator --binary --timing --assert -Wno-fatal -j $(VL_JOBS) --top-module nba_resume \
+	  --Mdir $(VL_BUILD)/nba_resume dv/vl/nba_resume.sv
+	$(VL_BUILD)/nba_resume/Vnba_resume

@@ -1,5 +1,0 @@
-// Adaptive-loop tests left out of this build
-
-task automatic run_adapt_test(input string name, output bit found);
-  found = 0;
-endtask

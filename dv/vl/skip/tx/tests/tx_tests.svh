@@ -1,5 +1,0 @@
-// Transmit tests left out of this build
-
-task automatic run_tx_test(input string name, output bit found);
-  found = 0;
-endtask
