@@ -18,7 +18,7 @@ LINT_small = -GN_ELEM=4 -GN_BEAM=1 -GN_TAP=1 -GN_MAST=16
 LINT_large = -GN_ELEM=32 -GN_BEAM=4 -GN_TAP=5 -GN_MAST=256
 LINT_BUILDS = default small large
 
-.PHONY: all lint test test-long elab synth synth-unit model-test units sinr sinr-full mutants clean mutants-ci formal \
+.PHONY: all lint test test-long elab synth synth-unit model-test units sinr sinr-full mutants clean mutants-ci formal mutants-eqy \
 	$(addprefix lint-,$(LINT_BUILDS))
 
 all: lint test elab
@@ -37,32 +37,25 @@ model-test:
 
 rinit_of = $(subst MODULE,$(1),$(SIM_RINIT_UNIT))
 
-# Unit testbenches of the hardest units
+# Unit testbenches of the hardest units, every case in one pool
 units:
-	$(PYTHON) dv/solver/run_solver.py --sim "$(SIM_RUN)" --build $(BUILD)/solver recip
-	$(PYTHON) dv/solver/run_solver.py --sim "$(SIM_RUN)" --build $(BUILD)/solver tests
-	$(PYTHON) dv/corr/run_corr.py --sim "$(SIM_RUN)" --build $(BUILD)/corr
-	$(PYTHON) dv/gen/run_gen.py --sim "$(SIM_RUN)" --rinit "$(call rinit_of,lsbf_coef_gen)" \
-	  --build $(BUILD)/gen --jobs $(JOBS)
-	$(PYTHON) dv/tx/run_tx.py --sim "$(SIM_RUN)" --rinit "$(call rinit_of,lsbf_spreader)" \
-	  --build $(BUILD)/tx
-	$(PYTHON) dv/geo/run_geo.py --sim "$(SIM_RUN)" --rinit "$(call rinit_of,lsbf_geometry)" \
-	  --build $(BUILD)/geo --jobs $(JOBS)
-	$(PYTHON) dv/ho/run_bench.py --sim "$(SIM_RUN)" --rinit "$(call rinit_of,{module})" \
-	  --build $(BUILD)/ho --jobs $(JOBS) --list dv/ho/ho.list --list dv/trk/trk.list
+	$(PYTHON) dv/units.py --jobs $(JOBS) --build $(BUILD)/units --sim "$(SIM_RUN)" \
+	  --rinit "$(call rinit_of,{module})"
 
 # Output SINR against a float64 MVDR: a fixed subset in CI, all 200 scenarios outside it
 SINR_COUNT ?= 24
 
 sinr:
-	$(PYTHON) dv/solver/scenarios.py --sim "$(SIM_RUN)" --build $(BUILD)/sinr --count $(SINR_COUNT)
+	$(PYTHON) dv/solver/scenarios.py --sim "$(SIM_RUN)" --build $(BUILD)/sinr --count $(SINR_COUNT) --jobs $(JOBS)
 
 sinr-full:
 	$(PYTHON) dv/solver/scenarios.py --sim "$(SIM_RUN)" --build $(BUILD)/sinr-full
 
-test: model-test units sinr
+# The model's tests, the unit benches, the SINR subset and the top-level tests share one pool
+test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/tests \
-	  --sim "$(SIM_RUN)" --rinit "$(SIM_RINIT)" --rtl $(SIM_LIST) --tb $(TB_LIST) $(TESTS)
+	  --sim "$(SIM_RUN)" --rinit "$(SIM_RINIT)" --rtl $(SIM_LIST) --tb $(TB_LIST) \
+	  --model --units --unit-rinit "$(call rinit_of,{module})" --sinr $(SINR_COUNT) $(TESTS)
 
 # Long runs outside CI: the largest builds and the residual frequency over 5 ms
 test-long:
@@ -89,14 +82,24 @@ synth-unit:
 # Quick tests tried in order on each deliberate fault until one fails
 MUTANT_TESTS ?= rx_latency rx_swap_timed ctl_timed ctl_shadow ctl_regs ctl_rst_rx rx_skew rx_interferer rx_random ctl_tsload ctl_same_ts rx_sweep adapt_train tx_random nav_mast_pass adapt_regs nav_handover adapt_resteer adapt_skip adapt_slots tx_timed nav_records
 
+# A row without a catching test tries every unit bench case that compiles its file, then the quick
+# tests. MUTANTS="m33 m44" tries only those rows and leaves the table as it is.
 mutants:
-	$(PYTHON) dv/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants --update \
-	  --sim "$(SIM_RUN)" --rinit "$(SIM_RINIT)" --tests $(MUTANT_TESTS)
+	$(PYTHON) dv/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants \
+	  --sim "$(SIM_RUN)" --sim-build "$(SIM_BUILD)" --rinit "$(SIM_RINIT)" \
+	  --unit-rinit "$(call rinit_of,{module})" --tests $(MUTANT_TESTS) $(if $(MUTANTS),--only $(MUTANTS),--update)
 
 # Rows whose catching test is recorded must still be caught by it
 mutants-ci:
-	$(PYTHON) dv/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants --recorded \
-	  --sim "$(SIM_RUN)" --rinit "$(SIM_RINIT)"
+	$(PYTHON) dv/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants-ci --recorded \
+	  --sim "$(SIM_RUN)" --sim-build "$(SIM_BUILD)" --rinit "$(SIM_RINIT)" \
+	  --unit-rinit "$(call rinit_of,{module})"
+
+# Complete equivalence proofs of the faults that no test can catch
+EQY_MUTANTS ?= m31
+
+mutants-eqy:
+	$(PYTHON) dv/mutants.py prove --build $(BUILD)/mutants-eqy --jobs $(JOBS) $(EQY_MUTANTS)
 
 formal:
 	mkdir -p $(BUILD)/formal

@@ -191,16 +191,13 @@ Weaknesses
        last entry gives an unknown value in simulation and any value in the
        netlist. The solver never reads there, which only the RAM checker
        guards.
-   * - Deliberate faults not yet caught
-     - ``m31`` (an address width of the 1R1W wrapper's macro path, which no
-       build of the default sizes uses), ``m33`` (the correlator's
-       reciprocal FIFO read pointer counting down), ``m34`` (a snapshot valid
-       pipeline reset to ones), ``m36`` (a zero-extension width in the
-       solver), ``m44`` (the scheduler's window start subtracting its
-       shift), ``m45`` (a sign extension of the tracker's product) and
-       ``m46`` (a partial product of the tracker's multiplier subtracted)
-       survived every test of the quick list. None is analysed or proved
-       equivalent yet.
+   * - Deliberate faults waived
+     - ``m23`` (a padded operand of the adder tree that no legal build
+       has) and ``m36`` (a zero-extension width in the solver's
+       triangular solves) are waived. The extra zeros of ``m36`` are cut
+       back to the 64-bit argument of the leading-one search, so the fault
+       cannot change a value, but a complete equivalence proof of the whole
+       solve module did not finish.
    * - Transmit bank-select checks
      - In a copy of the RTL where every beam's transmit coefficient select,
        or its transmit gain select, is taken from beam 0, no checker
@@ -239,10 +236,16 @@ Weaknesses
        while it gets more than a sixth of a core, which is why it timed out
        on a loaded machine before.
    * - CI time
-     - The test command took 24 minutes on eight cores in a clean clone,
-       more than twice the ten minutes aimed at, mostly in the unit
-       testbenches, which run their cases one after another, and in the
-       recheck of 39 caught deliberate faults.
+     - The test command runs lint, the model's own tests, every unit
+       testbench case, 24 SINR scenarios, every top-level test, the
+       structural checks and the recheck of every caught deliberate fault on
+       one set of eight job slots, longest case first. It needs about 89 CPU
+       minutes, so eight idle cores need at least 11 minutes against the
+       ten aimed at. It has not been timed on an idle machine. In a clean
+       clone, with other work on the same eight cores, it took 15 minutes,
+       and the Verilator lint of the largest build ended last. The
+       top-level tests take about half of the work and the fault recheck
+       about a third.
    * - Synthesis timing
      - The full default build was synthesized once, before the timing
        fixes (``make synth``): 2.9 million cells, the layout estimate met

@@ -217,6 +217,12 @@ interferer, an end-fire mast at 26 GHz with broadside interferers and
 fractional arrival delays, each compared with NumPy's MVDR on the same
 snapshots and loading.
 
+Each bench lists its cases in a file beside it (``corr.list``,
+``gen.list``, ``geo.list``, ``tx.list``, ``solver.list``, ``ho.list``,
+``trk.list``), one case a line with its seed, parameters and flags. A case
+flagged ``xfail`` is a known failure and is listed in the known issues. A
+line the runner cannot read stops the run.
+
 .. list-table::
    :header-rows: 1
 

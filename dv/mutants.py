@@ -1,23 +1,29 @@
 #!/usr/bin/env python3
-"""Draw, apply and run one-line RTL faults against the top-level tests.
+"""Draw, apply and run one-line RTL faults against the unit and top-level tests.
 
 The faults are deliberate test bugs. Each is applied to a copy of rtl/ in the
 build folder, never to the product.
 """
 
 import argparse
-import concurrent.futures
 import csv
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run_tests  # noqa: E402
+import units  # noqa: E402
+from runner import Case, read_text, retarget, run_cases, run_step, summarize  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv/mutants.tsv")
 MACRO_LIST = "dv/macros/macros.f"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "result"]
+BUILD_LIMIT_S = 900
 
 CONTROL_FILES = ["lsbf_sequencer.v", "lsbf_beam_state.v", "lsbf_timebase.v", "lsbf_regs.v",
                  "lsbf_regs_glb.v", "lsbf_regs_beam.v", "lsbf_regs_elem.v", "lsbf_regs_coef.v",
@@ -30,15 +36,16 @@ DATA_FILES = ["lsbf_ingest.v", "lsbf_ingest_lane.v", "lsbf_coef_bank.v", "lsbf_c
 UNITS = {
     "ram": (["lsbf_ram_1r1w.v"], ["lsbf_ram_sp.v"]),
     "correlator": (["lsbf_train_manual.v", "lsbf_corr_lane.v", "lsbf_correlator.v"],
-                   ["lsbf_corr_beam.v", "lsbf_corr_elem.v", "lsbf_corr_snap.v"]),
-    "solver": (["lsbf_solver.v", "lsbf_solver_beam_seq.v", "lsbf_solver_qr.v"],
+                   ["lsbf_corr_beam.v", "lsbf_corr_elem.v", "lsbf_corr_snap.v", "lsbf_corr_mac.v"]),
+    "solver": (["lsbf_solver.v", "lsbf_solver_beam_seq.v", "lsbf_solver_qr.v", "lsbf_solver_arb.v"],
                ["lsbf_solver_engine.v", "lsbf_solver_solve.v", "lsbf_solver_setup.v",
                 "lsbf_solver_scale.v", "lsbf_solver_final.v", "lsbf_solver_gain.v", "lsbf_recip.v",
-                "lsbf_cordic_replay.v"]),
+                "lsbf_cordic_replay.v", "lsbf_solver_lane.v", "lsbf_solver_divide.v"]),
     "generator": (["lsbf_coef_gen_req.v", "lsbf_coef_gen.v"],
                   ["lsbf_coef_gen_scale.v", "lsbf_coef_gen_txg.v", "lsbf_coef_gen_geom.v",
                    "lsbf_lagrange.v", "lsbf_coef_gen_mul.v"]),
-    "transmit": (["lsbf_tx_input.v"], ["lsbf_tx_rotator.v", "lsbf_tx_element.v", "lsbf_spreader.v"]),
+    "transmit": (["lsbf_tx_input.v"], ["lsbf_tx_rotator.v", "lsbf_tx_element.v", "lsbf_spreader.v",
+                                       "lsbf_cmul_copies.v"]),
     "geometry": (["lsbf_nav_input.v", "lsbf_regs_nav.v"],
                  ["lsbf_geometry.v", "lsbf_geo_extrap.v", "lsbf_geo_range.v", "lsbf_geo_beam.v",
                   "lsbf_geo_mul.v", "lsbf_geo_mul_share.v", "lsbf_geo_round.v"]),
@@ -182,25 +189,81 @@ def apply_copy(row, build):
     return file_list
 
 
+def top_cases(args, folder, file_list):
+    options = argparse.Namespace(sim=args.sim, rinit=args.rinit, rtl=file_list, tb="dv/tb.f", verilated=None,
+                                 lists=os.path.join(ROOT, "dv/tests/*.list"),
+                                 build=os.path.join(folder, "tests"))
+    return run_tests.cases(options)
+
+
+def unit_cases(args, folder):
+    options = argparse.Namespace(sim=args.sim, rinit=args.unit_rinit, seed=1, cycles=4000, lists=[],
+                                 build=os.path.join(folder, "units"), rtl_dir=os.path.join(folder, "rtl"))
+    units.finish_arguments(options)
+    return units.cases(options)
+
+
+def tries(row, args, folder, file_list):
+    """Cases to try on a row in order: its recorded test, or the unit cases of its file and the quick list."""
+    # A case listed as a known failure fails without the fault, so it catches nothing
+    top = [case for case in top_cases(args, folder, file_list) if not case.xfail]
+    unit = [case for case in unit_cases(args, folder) if not case.xfail]
+    if row["test"] not in ("-", ""):
+        chosen = [case for case in top + unit if case.matches(row["test"])]
+        if not chosen:
+            raise RuntimeError(f"{row['id']}: no case matches the recorded test {row['test']}")
+        return chosen, f"the recorded test {row['test']}"
+    chosen = [case for case in unit if case.compiles(row["file"])]
+    benches = sorted({case.bench for case in chosen})
+    if args.tests == ["all"]:
+        quick = top
+    else:
+        quick = [case for name in args.tests for case in top if case.name == name]
+        missing = sorted(set(args.tests) - {case.name for case in quick})
+        if missing:
+            raise RuntimeError(f"quick tests not in the lists: {' '.join(missing)}")
+    where = f"{len(chosen)} cases of the {', '.join(benches)} bench" if chosen else "no unit bench case"
+    kind = "top-level tests of every list" if args.tests == ["all"] else "quick top-level tests"
+    return chosen + quick, f"{where} and {len(quick)} {kind}"
+
+
+def builds(args, case, folder):
+    """Whether the faulty copy compiles for the case."""
+    files, top, params = case.build
+    rtl_dir = os.path.join(folder, "rtl")
+    command = shlex.split(args.sim_build)
+    command += retarget(list(files), rtl_dir, os.path.join(folder, "lists")) + ["--top", top]
+    for item in params:
+        command += ["-G", item]
+    log_path = os.path.join(folder, f"build_{case.bench}.log")
+    return run_step(command, log_path, BUILD_LIMIT_S) == 0
+
+
 def run_row(row, args):
+    """Outcome of one row: killed, survived, build error or line gone, with the catching test."""
     file_list = apply_copy(row, args.build)
+    folder = os.path.join(args.build, row["id"])
     if file_list is None:
-        return row["id"], "line gone", row["test"]
-    build = subprocess.run(args.sim.split() + ["--lint-only", "-f", file_list, "-f", "dv/tb.f",
-                                               "--top", "tb_lsbf"],
-                           cwd=ROOT, capture_output=True, text=True)
-    if build.returncode != 0:
-        return row["id"], "build error", "-"
-    tests = [row["test"]] if row["test"] not in ("-", "") else args.tests
-    for test in tests:
-        command = [sys.executable, os.path.join(ROOT, "dv/run_tests.py"), "--jobs", "1",
-                   "--build", os.path.join(args.build, row["id"], "tests"), "--sim", args.sim,
-                   "--rinit", args.rinit, "--rtl", file_list, test]
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+        return {"outcome": "line gone", "test": row["test"], "passed": False, "detail": "line gone"}
+    chosen, what = tries(row, args, folder, file_list)
+    timeouts = []
+    for case in chosen:
+        result = case.run()
+        if result.get("passed") is True:
+            continue
+        if not builds(args, case, folder):
+            return {"outcome": "build error", "test": "-", "passed": False,
+                    "detail": f"build error, see {folder}/build_{case.bench}.log"}
         # A wall-clock time-out is no kill; the bench's cycle watchdog is one
-        if result.returncode != 0 and "=timeout" not in result.stdout:
-            return row["id"], "killed", test
-    return row["id"], "survived", "-"
+        if result.get("timeout"):
+            timeouts.append(case.selector)
+            continue
+        return {"outcome": "killed", "test": row["test"] if row["test"] not in ("-", "") else case.selector,
+                "passed": True, "detail": ""}
+    outcome = f"survived: {what} pass"
+    if timeouts:
+        outcome += f", {' '.join(timeouts)} timed out"
+    return {"outcome": outcome, "test": "-", "passed": False, "detail": outcome}
 
 
 def run(args):
@@ -209,19 +272,68 @@ def run(args):
     if args.recorded:
         selected = [row for row in selected if row["result"] == "killed" and row["test"] not in ("-", "")]
     else:
-        selected = [row for row in selected if row["result"] in ("killed", "survived", "not run")]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_row(row, args), selected))
+        selected = [row for row in selected
+                    if row["result"] in ("killed", "not run") or row["result"].startswith("survived")]
     by_id = {row["id"]: row for row in rows}
-    for row_id, outcome, test in results:
-        by_id[row_id]["result"] = outcome
-        by_id[row_id]["test"] = test
-        print(f"mutants: {row_id} {outcome} {test}")
+
+    def make_case(row):
+        def run_case():
+            result = run_row(row, args)
+            result["notes"] = [f"{row['file']}:{row['line']} {result['outcome']} {result['test']}"]
+            return result
+
+        test = row["test"].split(":")[-2] if row["test"].count(":") == 2 else row["test"]
+        return Case("mutant", row["id"], 0, row["id"], run_case, cost=run_tests.LONG_TESTS.get(test, 40))
+
+    cases = [make_case(row) for row in selected]
+    results = run_cases(cases, args.jobs, "mutants", args.build)
+    for result in results:
+        row = by_id[result["case"].name]
+        if "outcome" not in result:
+            continue
+        row["result"] = result["outcome"]
+        row["test"] = result["test"]
+    for row in selected:
+        print(f"mutants: {row['id']} {row['result']} {row['test']}")
     if args.update:
         write_table(rows)
-    survived = [row_id for row_id, outcome, _ in results if outcome != "killed"]
-    print(f"{len(results) - len(survived)} passed, {len(survived)} failed")
-    return 1 if survived else 0
+    return summarize(results, len(cases), "mutants")
+
+
+def prove(args):
+    """Equivalence proof of each row with a job in dv/formal: a pass is complete, anything else fails."""
+    failed = 0
+    rows = {row["id"]: row for row in read_table()}
+    for row_id in args.rows:
+        job = os.path.join(ROOT, "dv", "formal", f"mutant_{row_id}.eqy")
+        if row_id not in rows or not os.path.exists(job):
+            print(f"mutants: {row_id} has no row or no job {os.path.relpath(job, ROOT)}")
+            failed += 1
+            continue
+
+        # Lay out the faulty copy as rtl/ beside the unchanged RTL as gold/
+        if apply_copy(rows[row_id], args.build) is None:
+            print(f"mutants: {row_id} line gone")
+            failed += 1
+            continue
+        folder = os.path.join(args.build, row_id)
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(folder, "gold"))
+        for part in ("macros", "formal"):
+            shutil.copytree(os.path.join(ROOT, "dv", part), os.path.join(folder, "dv", part))
+        row = rows[row_id]
+        print(f"mutants: proving {row_id} ({row['file']}:{row['line']}) in {folder}", flush=True)
+        log_path = os.path.join(folder, "proof.log")
+        command = ["eqy", "-f", "-j", str(args.jobs), "-d", "proof",
+                   os.path.join("dv", "formal", f"mutant_{row_id}.eqy")]
+        code = run_step(command, log_path, args.limit, cwd=folder)
+        text = read_text(log_path)
+        proved = code == 0 and "Successfully proved designs equivalent" in text and "DONE (PASS" in text
+        partitions = text.count("Successfully proved equivalence of partition")
+        verdict = f"equivalent, {partitions} partitions proved" if proved else f"not proved (exit {code})"
+        print(f"mutants: {row_id} {verdict}, log {log_path}", flush=True)
+        failed += not proved
+    print(f"{len(args.rows) - failed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 def main():
@@ -237,12 +349,24 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
     run_parser.add_argument("--sim", required=True)
+    run_parser.add_argument("--sim-build", required=True, help="simulator command that only compiles")
     run_parser.add_argument("--rinit", required=True)
-    run_parser.add_argument("--tests", nargs="*", default=[])
+    run_parser.add_argument("--unit-rinit", required=True,
+                            help="random start state of a unit, {seed} and {module} replaced")
+    run_parser.add_argument("--tests", nargs="*", default=[], help="quick top-level tests, or 'all'")
     run_parser.add_argument("--only", nargs="*", default=[])
     run_parser.add_argument("--update", action="store_true")
     run_parser.add_argument("--recorded", action="store_true")
+    prove_parser = sub.add_parser("prove", help="prove rows equivalent with their jobs in dv/formal")
+    prove_parser.add_argument("rows", nargs="+")
+    prove_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants-eqy"))
+    prove_parser.add_argument("--jobs", type=int, default=2)
+    prove_parser.add_argument("--limit", type=int, default=3600,
+                              help="wall-clock limit of each proof in seconds")
     args = parser.parse_args()
+    if args.command == "prove":
+        args.build = os.path.abspath(args.build)
+        return prove(args)
     if args.command == "draw":
         draw(args)
         return 0

@@ -2,7 +2,6 @@
 # Landshut-BF solver SINR scenarios
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shlex
@@ -14,8 +13,10 @@ import numpy as np
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
 
 import adapt_model as am  # noqa: E402
+import runner  # noqa: E402
 
 N_SCENARIO = 200
 SEED_BASE = 7100
@@ -474,23 +475,10 @@ def self_result(scn, data):
             "vector": am.from_mantissas(w_i, w_q, w_exp)}
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Solver output SINR against float64 MVDR")
-    parser.add_argument("--count", type=int, default=N_SCENARIO,
-                        help="run the first COUNT scenarios (default all %d)" % N_SCENARIO)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--build", default=os.path.join(ROOT, "build", "scenarios"))
-    parser.add_argument("--sim", help="simulator command (default SIM_RUN of the tools include)")
-    parser.add_argument("--filelist", help="file list of the solver bench")
-    parser.add_argument("--write-only", action="store_true", help="write scenario files and stop")
-    parser.add_argument("--dry-run", action="store_true",
-                        help="judge float64 weights rounded to 24 bits instead of the bench")
-    args = parser.parse_args()
-    args.build = os.path.abspath(args.build)
+def prepare(args):
+    """Write the scenario files and group them into runs of four of one size."""
     os.makedirs(args.build, exist_ok=True)
     count = max(1, min(args.count, N_SCENARIO))
-
-    # Build the scenarios
     print("scenarios: building %d scenarios in %s" % (count, args.build), flush=True)
     scenarios = []
     built = {}
@@ -503,49 +491,52 @@ def main():
         built[index] = data
         if (index + 1) % 25 == 0 or index + 1 == count:
             print("scenarios: %d of %d written" % (index + 1, count), flush=True)
-    if args.write_only:
-        return 0
-
-    # Four scenarios of one size per run
     batches = []
     for n_elem in sorted({s["n_elem"] for s in scenarios}):
         same = [s for s in scenarios if s["n_elem"] == n_elem]
         batches += [same[k:k + 4] for k in range(0, len(same), 4)]
+    return {"count": count, "scenarios": scenarios, "built": built, "batches": batches,
+            "outcomes": {}, "broken": []}
 
-    outcomes = {}
-    broken = []
-    started = time.time()
-    if args.dry_run:
-        for scn in scenarios:
-            outcomes[scn["index"]] = self_result(scn, built[scn["index"]])
-    else:
-        command = sim_command(args)
-        flist = file_list(args)
-        print("scenarios: %d runs on %d jobs" % (len(batches), args.jobs), flush=True)
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = {pool.submit(run_batch, batch, args, command, flist): batch
-                       for batch in batches}
-            for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
-                batch = futures[future]
-                folder, out, code, seconds = future.result()
-                names = ",".join(str(s["index"]) for s in batch)
-                try:
-                    results, end = read_results(out, batch[0]["n_elem"])
-                except (OSError, ValueError) as error:
-                    results, end = {}, None
-                    print("scenarios: run %s: %s" % (names, error), flush=True)
-                rate = (end / seconds) if end else 0.0
-                print("scenarios: run %d/%d scenarios %s exit %s, %.1f s, %s cycles (%.0f cycles/s)"
-                      % (done, len(batches), names, code, seconds, end, rate), flush=True)
-                for beam, scn in enumerate(batch):
-                    if code != 0 or beam not in results:
-                        broken.append((scn["index"], "exit %s, result %s, logs in %s" % (
-                            code, "present" if beam in results else "missing", folder)))
-                        continue
-                    outcomes[scn["index"]] = results[beam]
-    wall = time.time() - started
 
-    # Judge
+def cases(args, plan):
+    """One pool case per run; each records its results in the plan for the judgement."""
+    command = sim_command(args)
+    flist = file_list(args)
+    made = []
+    for batch in plan["batches"]:
+        names = ",".join(str(s["index"]) for s in batch)
+
+        def run(batch=batch, names=names):
+            folder, out, code, seconds = run_batch(batch, args, command, flist)
+            notes = []
+            try:
+                results, end = read_results(out, batch[0]["n_elem"])
+            except (OSError, ValueError) as error:
+                results, end = {}, None
+                notes.append("run %s: %s" % (names, error))
+            rate = (end / seconds) if end else 0.0
+            notes.append("scenarios %s exit %s, %s cycles (%.0f cycles/s)" % (names, code, end, rate))
+            missing = 0
+            for beam, scn in enumerate(batch):
+                if code != 0 or beam not in results:
+                    missing += 1
+                    plan["broken"].append((scn["index"], "exit %s, result %s, logs in %s" % (
+                        code, "present" if beam in results else "missing", folder)))
+                    continue
+                plan["outcomes"][scn["index"]] = results[beam]
+            return {"passed": missing == 0, "timeout": code == "timeout", "notes": notes,
+                    "detail": "%d of %d results missing, logs in %s" % (missing, len(batch), folder)}
+
+        made.append(runner.Case("sinr", "run%03d" % batch[0]["index"], batch[0]["seed"],
+                                "run%03d" % batch[0]["index"], run, cost=20 + 3 * batch[0]["n_elem"]))
+    return made
+
+
+def report(plan, wall):
+    """Judge every result against float64. Returns the exit code."""
+    scenarios, built, outcomes, broken = plan["scenarios"], plan["built"], plan["outcomes"], plan["broken"]
+    count = plan["count"]
     passed = 0
     misses = []
     over_bound = []
@@ -564,7 +555,7 @@ def main():
             misses.append(line)
         if error is not None and error > WEIGHT_BOUND:
             over_bound.append(line)
-    for index, why in broken:
+    for index, why in sorted(broken):
         print("scenarios: did not run: scenario %d: %s" % (index, why))
     for line in misses:
         print("scenarios: miss: %s" % line)
@@ -580,8 +571,38 @@ def main():
     print("scenarios: pass fraction %.3f (target %.2f), %d did not run, %d over the weight "
           "error bound, %.0f s for %d scenarios"
           % (fraction, PASS_FRACTION, len(broken), len(over_bound), wall, count))
-    print("%d passed, %d failed" % (passed, failed))
+    print("%d passed, %d failed" % (passed, failed), flush=True)
     return 0 if fraction >= PASS_FRACTION and not broken else 1
+
+
+def add_arguments(parser):
+    parser.add_argument("--count", type=int, default=N_SCENARIO,
+                        help="run the first COUNT scenarios (default all %d)" % N_SCENARIO)
+    parser.add_argument("--sim", help="simulator command (default SIM_RUN of the tools include)")
+    parser.add_argument("--filelist", help="file list of the solver bench")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Solver output SINR against float64 MVDR")
+    add_arguments(parser)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "scenarios"))
+    parser.add_argument("--write-only", action="store_true", help="write scenario files and stop")
+    parser.add_argument("--dry-run", action="store_true",
+                        help="judge float64 weights rounded to 24 bits instead of the bench")
+    args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
+    plan = prepare(args)
+    if args.write_only:
+        return 0
+
+    started = time.time()
+    if args.dry_run:
+        for scn in plan["scenarios"]:
+            plan["outcomes"][scn["index"]] = self_result(scn, plan["built"][scn["index"]])
+    else:
+        runner.run_cases(cases(args, plan), args.jobs, "scenarios", args.build)
+    return report(plan, time.time() - started)
 
 
 if __name__ == "__main__":
