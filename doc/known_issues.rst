@@ -242,8 +242,8 @@ Weaknesses
        one set of eight job slots, longest case first. It needs about 89 CPU
        minutes, so eight idle cores need at least 11 minutes against the
        ten aimed at. It has not been timed on an idle machine. In a clean
-       clone, with other work on the same eight cores, it took 15 minutes,
-       and the Verilator lint of the largest build ended last. The
+       clone, with other work on the same eight cores, it took 685 s, and
+       the Verilator lint of the largest build ended last. The
        top-level tests take about half of the work and the fault recheck
        about a third.
    * - Synthesis timing

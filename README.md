@@ -92,6 +92,7 @@ that it fits CI. The default build with 1 ms frames over a 5 ms window
 (about 4.4 million cycles, ten minutes of simulation and one minute of
 checking) runs in `make test-long`. The known
 issues document in `doc/` gives synthesis per unit and lists every missed
-target, failing test and weakness. The full test command passed 102
-top-level tests with one listed known failure, the 137 unit testbench runs
-with two listed known failures, and 24 of 24 SINR scenarios.
+target, failing test and weakness. The full test command passed 108
+top-level tests with one listed known failure, 129 unit testbench cases
+with two listed known failures, 24 of 24 SINR scenarios and the recheck of
+43 caught deliberate faults, in 685 s on eight cores in a clean clone.
