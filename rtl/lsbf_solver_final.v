@@ -38,14 +38,7 @@ module lsbf_solver_final #(
   localparam PROD_W = `LSBF_EREF_W + `LSBF_QTH_W;
   localparam signed [9:0] Q_FRAC_S = Q_FRAC;
 
-  function [6:0] lead128;
-    input [127:0] value;
-    integer k;
-    begin
-      lead128 = 7'd0;
-      for (k = 0; k < 128; k = k + 1) if (value[k]) lead128 = k[6:0];
-    end
-  endfunction
+  `include "lsbf_lead.vh"
 
   // Stage 0: take the beam's inputs, so that the beam choice does not reach
   // the threshold multiplier

@@ -84,15 +84,7 @@ module lsbf_solver_lane #(
   localparam [1:0] LANE_DOT = 2'd2;
   localparam [1:0] LANE_QREC = 2'd3;
 
-  // Position of the leading one
-  function [6:0] lead128;
-    input [127:0] value;
-    integer k;
-    begin
-      lead128 = 7'd0;
-      for (k = 0; k < 128; k = k + 1) if (value[k]) lead128 = k[6:0];
-    end
-  endfunction
+  `include "lsbf_lead.vh"
 
   // Shift left by a signed amount, arithmetic to the right
   function [ACC_W-1:0] shift_signed;

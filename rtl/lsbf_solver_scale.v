@@ -34,14 +34,7 @@ module lsbf_solver_scale #(
   localparam PROD_W = 2 * MANT_W + 3;
   localparam signed [7:0] ZERO_EXP = -8'sd100;
 
-  function [6:0] lead128;
-    input [127:0] value;
-    integer k;
-    begin
-      lead128 = 7'd0;
-      for (k = 0; k < 128; k = k + 1) if (value[k]) lead128 = k[6:0];
-    end
-  endfunction
+  `include "lsbf_lead.vh"
 
   function [VW-1:0] magnitude;
     input [VW-1:0] value;

@@ -59,15 +59,7 @@ module lsbf_solver_solve #(
   localparam [1:0] SCALE_INIT = 2'd0;
   localparam [1:0] SCALE_U = 2'd2;
 
-  // Position of the leading one
-  function [6:0] lead128;
-    input [127:0] value;
-    integer k;
-    begin
-      lead128 = 7'd0;
-      for (k = 0; k < 128; k = k + 1) if (value[k]) lead128 = k[6:0];
-    end
-  endfunction
+  `include "lsbf_lead.vh"
 
   function [5:0] lead64;
     input [63:0] value;
