@@ -25,7 +25,7 @@ module lsbf_corr_beam (
   localparam LAG_W = `LSBF_LAG_W;
   localparam CPLX_W = `LSBF_CPLX_W;
   localparam ACC_W = `LSBF_CORR_ACC_W;
-  localparam MAC_DELAY = 3;
+  localparam MAC_DELAY = `LSBF_CORR_MAC_DELAY;
   localparam PART_W = 18;
   localparam POWER_W = 2 * PART_W;
   localparam SUM_W = POWER_W + LAG_W;

@@ -27,7 +27,7 @@ module lsbf_corr_elem #(
   localparam TAP_FRAC = `LSBF_LTAP_FRAC;
   localparam MANT_W = `LSBF_MANT_W;
   localparam ACC_W = `LSBF_CORR_ACC_W;
-  localparam MAC_DELAY = 3;
+  localparam MAC_DELAY = `LSBF_CORR_MAC_DELAY;
   localparam LO_W = 20;
   localparam HI_W = ACC_W - LO_W;
   localparam PART_W = HI_W + TAP_W;

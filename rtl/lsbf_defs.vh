@@ -281,6 +281,8 @@
 // Training correlator: window start lead, stage widths and snapshot groups
 `define LSBF_CORR_START_LEAD 10
 `define LSBF_CORR_ACC_W 41
+// Cycles the pipelined multiply-accumulate adds over a single-stage one
+`define LSBF_CORR_MAC_DELAY 3
 `define LSBF_CORR_SREG_LEN 35
 `define LSBF_CORR_BEAM_OFFSET 19
 `define LSBF_CORR_FEED_LEAD 4
