@@ -824,6 +824,19 @@ module tb_ho #(
     init_scheduler();
   endtask
 
+  // Load the time base at the next sync and wait until it has landed
+  task automatic load_time_base(input logic [63:0] value);
+    load_value = value;
+    load_arm   = 1'b1;
+    @(negedge clk);
+    frame_sync = 1'b1;
+    @(negedge clk);
+    frame_sync = 1'b0;
+    wait (load_done);
+    @(negedge clk);
+    load_arm = 1'b0;
+  endtask
+
   task automatic init_scheduler();
     logic [31:0] value;
     reg_write(ADDR_HO_CTRL, 32'h1);
@@ -986,15 +999,7 @@ module tb_ho #(
     old_b = u_dut.commit_early_reg + 1;
     done_before = done_count;
     // Load a backward time base with the handover queued
-    load_value = 64'd1000;
-    load_arm = 1'b1;
-    @(negedge clk);
-    frame_sync = 1'b1;
-    @(negedge clk);
-    frame_sync = 1'b0;
-    wait (load_done);
-    @(negedge clk);
-    load_arm = 1'b0;
+    load_time_base(64'd1000);
     $display("[%0t] timestamp loaded, queued handover for %0d dropped", $time, old_b);
     wait_cycles(16);
     if (u_dut.commit_pending_reg) fail("handover still queued after the load");
@@ -1232,15 +1237,7 @@ module tb_ho #(
     $display("[%0t] %0d windows checked before the load", $time, windows_checked);
 
     // Load a time base whose third boundary lies 3000 samples below 2^32
-    load_value = RULE_LOAD;
-    load_arm   = 1'b1;
-    @(negedge clk);
-    frame_sync = 1'b1;
-    @(negedge clk);
-    frame_sync = 1'b0;
-    wait (load_done);
-    @(negedge clk);
-    load_arm = 1'b0;
+    load_time_base(RULE_LOAD);
     $display("[%0t] timestamp loaded with %0h", $time, RULE_LOAD);
     wait_frames(5);
 
