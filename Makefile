@@ -18,7 +18,7 @@ LINT_small = -GN_ELEM=4 -GN_BEAM=1 -GN_TAP=1 -GN_MAST=16
 LINT_large = -GN_ELEM=32 -GN_BEAM=4 -GN_TAP=5 -GN_MAST=256
 LINT_BUILDS = default small large
 
-.PHONY: all lint test test-long elab synth synth-unit model-test units sinr sinr-full mutants clean mutants-ci formal mutants-eqy \
+.PHONY: all lint test test-long elab synth synth-unit model-test units sinr sinr-full mutants mutants-find clean mutants-ci formal mutants-eqy \
 	$(addprefix lint-,$(LINT_BUILDS))
 
 all: lint test elab
@@ -82,24 +82,26 @@ synth-unit:
 # Quick tests tried in order on each deliberate fault until one fails
 MUTANT_TESTS ?= rx_latency rx_swap_timed ctl_timed ctl_shadow ctl_regs ctl_rst_rx rx_skew rx_interferer rx_random ctl_tsload ctl_same_ts rx_sweep adapt_train tx_random nav_mast_pass adapt_regs nav_handover adapt_resteer adapt_skip adapt_slots tx_timed nav_records
 
-# A row without a catching test tries every unit bench case that compiles its file, then the quick
+# A row without a verdict tries every unit bench case that compiles its file, then the quick
 # tests. MUTANTS="m33 m44" tries only those rows and leaves the table as it is.
-mutants:
-	$(PYTHON) dv/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants \
+mutants-find:
+	$(PYTHON) dv/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants-find \
 	  --sim "$(SIM_RUN)" --sim-build "$(SIM_BUILD)" --rinit "$(SIM_RINIT)" \
 	  --unit-rinit "$(call rinit_of,{module})" --tests $(MUTANT_TESTS) $(if $(MUTANTS),--only $(MUTANTS),--update)
 
-# Rows whose catching test is recorded must still be caught by it
-mutants-ci:
-	$(PYTHON) dv/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants-ci --recorded \
+# Every row again: a caught row by its test, an equivalent row by its proof, a gone line still gone
+mutants:
+	$(PYTHON) dv/mutants.py check --jobs $(JOBS) --build $(BUILD)/mutants \
 	  --sim "$(SIM_RUN)" --sim-build "$(SIM_BUILD)" --rinit "$(SIM_RINIT)" \
 	  --unit-rinit "$(call rinit_of,{module})"
 
-# Complete equivalence proofs of the faults that no test can catch
-EQY_MUTANTS ?= m31
+mutants-ci: mutants
+
+# Equivalence proofs of the rows named, one after another
+EQY_MUTANTS ?= m16 m31
 
 mutants-eqy:
-	$(PYTHON) dv/mutants.py prove --build $(BUILD)/mutants-eqy --jobs $(JOBS) $(EQY_MUTANTS)
+	$(PYTHON) dv/mutants.py prove --build $(BUILD)/mutants-eqy --proof-jobs $(JOBS) $(EQY_MUTANTS)
 
 formal:
 	mkdir -p $(BUILD)/formal

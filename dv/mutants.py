@@ -24,6 +24,7 @@ TABLE = os.path.join(ROOT, "dv/mutants.tsv")
 MACRO_LIST = "dv/macros/macros.f"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "result"]
 BUILD_LIMIT_S = 900
+MAX_WAIVED = 2
 
 CONTROL_FILES = ["lsbf_sequencer.v", "lsbf_beam_state.v", "lsbf_timebase.v", "lsbf_regs.v",
                  "lsbf_regs_glb.v", "lsbf_regs_beam.v", "lsbf_regs_elem.v", "lsbf_regs_coef.v",
@@ -266,26 +267,24 @@ def run_row(row, args):
     return {"outcome": outcome, "test": "-", "passed": False, "detail": outcome}
 
 
+def mutant_case(row, args):
+    """Case that applies a row and tries its recorded test, or the search list."""
+    def run_case():
+        result = run_row(row, args)
+        result["notes"] = [f"{row['file']}:{row['line']} {result['outcome']} {result['test']}"]
+        return result
+
+    test = row["test"].split(":")[-2] if row["test"].count(":") == 2 else row["test"]
+    return Case("mutant", row["id"], 0, row["id"], run_case, cost=run_tests.LONG_TESTS.get(test, 40))
+
+
 def run(args):
     rows = read_table()
     selected = [row for row in rows if not args.only or row["id"] in args.only]
-    if args.recorded:
-        selected = [row for row in selected if row["result"] == "killed" and row["test"] not in ("-", "")]
-    else:
-        selected = [row for row in selected
-                    if row["result"] in ("killed", "not run") or row["result"].startswith("survived")]
+    selected = [row for row in selected
+                if row["result"] in ("killed", "not run") or row["result"].startswith("survived")]
     by_id = {row["id"]: row for row in rows}
-
-    def make_case(row):
-        def run_case():
-            result = run_row(row, args)
-            result["notes"] = [f"{row['file']}:{row['line']} {result['outcome']} {result['test']}"]
-            return result
-
-        test = row["test"].split(":")[-2] if row["test"].count(":") == 2 else row["test"]
-        return Case("mutant", row["id"], 0, row["id"], run_case, cost=run_tests.LONG_TESTS.get(test, 40))
-
-    cases = [make_case(row) for row in selected]
+    cases = [mutant_case(row, args) for row in selected]
     results = run_cases(cases, args.jobs, "mutants", args.build)
     for result in results:
         row = by_id[result["case"].name]
@@ -300,40 +299,119 @@ def run(args):
     return summarize(results, len(cases), "mutants")
 
 
+def prove_row(row, args):
+    """Equivalence proof of one row with its job in dv/formal: a pass is complete, anything else fails."""
+    row_id = row["id"]
+    job = os.path.join(ROOT, "dv", "formal", f"mutant_{row_id}.eqy")
+    if not os.path.exists(job):
+        return {"passed": False, "detail": f"no proof job {os.path.relpath(job, ROOT)}"}
+
+    # Lay out the faulty copy as rtl/ beside the unchanged RTL as gold/
+    if apply_copy(row, args.build) is None:
+        return {"passed": False, "detail": "line gone"}
+    folder = os.path.join(args.build, row_id)
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(folder, "gold"))
+    for part in ("macros", "formal"):
+        shutil.copytree(os.path.join(ROOT, "dv", part), os.path.join(folder, "dv", part))
+    print(f"mutants: proving {row_id} ({row['file']}:{row['line']}) in {folder}", flush=True)
+    log_path = os.path.join(folder, "proof.log")
+    command = ["eqy", "-f", "-j", str(args.proof_jobs), "-d", "proof",
+               os.path.join("dv", "formal", f"mutant_{row_id}.eqy")]
+    code = run_step(command, log_path, args.limit, cwd=folder)
+    text = read_text(log_path)
+    proved = code == 0 and "Successfully proved designs equivalent" in text and "DONE (PASS" in text
+    partitions = text.count("Successfully proved equivalence of partition")
+    if proved:
+        return {"passed": True, "detail": f"equivalent, {partitions} partitions proved"}
+    reason = "time-out" if code == "timeout" else f"exit {code}"
+    return {"passed": False, "detail": f"not proved ({reason}), log {log_path}"}
+
+
+def proof_case(row, args):
+    def run_case():
+        result = prove_row(row, args)
+        result["notes"] = [f"{row['file']}:{row['line']} {result['detail']}"]
+        return result
+
+    return Case("proof", row["id"], 0, row["id"], run_case, cost=120)
+
+
+def gone_case(row, args):
+    """A row whose line is gone stays gone: the line must not be back in its file."""
+    def run_case():
+        if apply_copy(row, args.build) is None:
+            return {"passed": True, "detail": "line still gone", "notes": [f"{row['file']}: line still gone"]}
+        return {"passed": False, "detail": f"the line is back in {row['file']}, run the row again"}
+
+    return Case("gone", row["id"], 0, row["id"], run_case, cost=1)
+
+
+def check(args):
+    """Recheck every row: caught rows against their test, equivalent rows by their proof."""
+    rows = read_table()
+    cases = []
+    waived = []
+    open_rows = []
+    for row in rows:
+        result = row["result"]
+        if result == "killed" and row["test"] not in ("-", ""):
+            cases.append(mutant_case(row, args))
+        elif result.startswith("equivalent"):
+            cases.append(proof_case(row, args))
+        elif result.startswith("line gone"):
+            cases.append(gone_case(row, args))
+        elif result.startswith("waived"):
+            waived.append(row)
+        else:
+            open_rows.append(row)
+    print(f"mutants: {len(rows)} rows, {len(cases)} to recheck, {len(waived)} waived", flush=True)
+    results = run_cases(cases, args.jobs, "mutants", args.build)
+
+    # A caught row must be caught again by its own test
+    for result in results:
+        if result["case"].bench == "mutant" and result.get("outcome") not in (None, "killed"):
+            result["passed"] = False
+            result["detail"] = result.get("detail") or result["outcome"]
+    code = summarize(results, len(cases), "mutants")
+    for row in waived:
+        print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['result']}")
+    if len(waived) > MAX_WAIVED:
+        print(f"mutants: {len(waived)} rows waived, at most {MAX_WAIVED} may be")
+        code = 1
+    for row in open_rows:
+        print(f"mutants: {row['id']} has no verdict ({row['result']}), run make mutants-find")
+        code = 1
+    return code
+
+
 def prove(args):
-    """Equivalence proof of each row with a job in dv/formal: a pass is complete, anything else fails."""
+    """Equivalence proofs of the rows named, one after another."""
     failed = 0
     rows = {row["id"]: row for row in read_table()}
     for row_id in args.rows:
-        job = os.path.join(ROOT, "dv", "formal", f"mutant_{row_id}.eqy")
-        if row_id not in rows or not os.path.exists(job):
-            print(f"mutants: {row_id} has no row or no job {os.path.relpath(job, ROOT)}")
+        if row_id not in rows:
+            print(f"mutants: {row_id} has no row")
             failed += 1
             continue
-
-        # Lay out the faulty copy as rtl/ beside the unchanged RTL as gold/
-        if apply_copy(rows[row_id], args.build) is None:
-            print(f"mutants: {row_id} line gone")
-            failed += 1
-            continue
-        folder = os.path.join(args.build, row_id)
-        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(folder, "gold"))
-        for part in ("macros", "formal"):
-            shutil.copytree(os.path.join(ROOT, "dv", part), os.path.join(folder, "dv", part))
-        row = rows[row_id]
-        print(f"mutants: proving {row_id} ({row['file']}:{row['line']}) in {folder}", flush=True)
-        log_path = os.path.join(folder, "proof.log")
-        command = ["eqy", "-f", "-j", str(args.jobs), "-d", "proof",
-                   os.path.join("dv", "formal", f"mutant_{row_id}.eqy")]
-        code = run_step(command, log_path, args.limit, cwd=folder)
-        text = read_text(log_path)
-        proved = code == 0 and "Successfully proved designs equivalent" in text and "DONE (PASS" in text
-        partitions = text.count("Successfully proved equivalence of partition")
-        verdict = f"equivalent, {partitions} partitions proved" if proved else f"not proved (exit {code})"
-        print(f"mutants: {row_id} {verdict}, log {log_path}", flush=True)
-        failed += not proved
+        result = prove_row(rows[row_id], args)
+        print(f"mutants: {row_id} {result['detail']}", flush=True)
+        failed += not result["passed"]
     print(f"{len(args.rows) - failed} passed, {failed} failed")
     return 1 if failed else 0
+
+
+def sim_arguments(parser):
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--sim-build", required=True, help="simulator command that only compiles")
+    parser.add_argument("--rinit", required=True)
+    parser.add_argument("--unit-rinit", required=True,
+                        help="random start state of a unit, {seed} and {module} replaced")
+
+
+def proof_arguments(parser):
+    parser.add_argument("--proof-jobs", type=int, default=1, help="jobs of each equivalence proof")
+    parser.add_argument("--limit", type=int, default=900, help="wall-clock limit of each proof in seconds")
 
 
 def main():
@@ -345,28 +423,21 @@ def main():
     apply_parser = sub.add_parser("apply")
     apply_parser.add_argument("row")
     apply_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
-    run_parser = sub.add_parser("run")
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    run_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
-    run_parser.add_argument("--sim", required=True)
-    run_parser.add_argument("--sim-build", required=True, help="simulator command that only compiles")
-    run_parser.add_argument("--rinit", required=True)
-    run_parser.add_argument("--unit-rinit", required=True,
-                            help="random start state of a unit, {seed} and {module} replaced")
+    run_parser = sub.add_parser("run", help="search a catching test for the rows without a verdict")
+    sim_arguments(run_parser)
+    run_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants-find"))
     run_parser.add_argument("--tests", nargs="*", default=[], help="quick top-level tests, or 'all'")
     run_parser.add_argument("--only", nargs="*", default=[])
     run_parser.add_argument("--update", action="store_true")
-    run_parser.add_argument("--recorded", action="store_true")
+    check_parser = sub.add_parser("check", help="recheck every row of the table")
+    sim_arguments(check_parser)
+    proof_arguments(check_parser)
+    check_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
     prove_parser = sub.add_parser("prove", help="prove rows equivalent with their jobs in dv/formal")
     prove_parser.add_argument("rows", nargs="+")
     prove_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants-eqy"))
-    prove_parser.add_argument("--jobs", type=int, default=2)
-    prove_parser.add_argument("--limit", type=int, default=3600,
-                              help="wall-clock limit of each proof in seconds")
+    proof_arguments(prove_parser)
     args = parser.parse_args()
-    if args.command == "prove":
-        args.build = os.path.abspath(args.build)
-        return prove(args)
     if args.command == "draw":
         draw(args)
         return 0
@@ -375,6 +446,10 @@ def main():
         print(apply_copy(rows[args.row], os.path.abspath(args.build)))
         return 0
     args.build = os.path.abspath(args.build)
+    if args.command == "prove":
+        return prove(args)
+    if args.command == "check":
+        return check(args)
     return run(args)
 
 

@@ -1,18 +1,21 @@
 # Equivalence of the complex multiplier with the deliberate fault m16
-# Make the faulty copy first: python3 dv/mutants.py apply m16
-# Then run from this folder: eqy -d ../../build/formal/m16 mutant_m16.eqy
+# make mutants lays out the folder: gold/ holds the RTL, rtl/ the faulty copy
 
 [gold]
-read_verilog -sv ../../rtl/lsbf_cmul.v ../../rtl/lsbf_delay.v
+read_verilog -sv gold/lsbf_cmul.v gold/lsbf_delay.v
 chparam -set A_W 16 -set B_W 18 -set STAGES 2 lsbf_cmul
 prep -top lsbf_cmul
 
 [gate]
-read_verilog -sv ../../build/mutants/m16/rtl/lsbf_cmul.v ../../rtl/lsbf_delay.v
+read_verilog -sv rtl/lsbf_cmul.v rtl/lsbf_delay.v
 chparam -set A_W 16 -set B_W 18 -set STAGES 2 lsbf_cmul
 prep -top lsbf_cmul
 
-[strategy sby]
-use sby
-depth 2
-engine smtbmc bitwuzla
+# One partition per module, to avoid a run per bit
+[collect *]
+group *
+
+# Induction: a partition counts only when its induction step is proven
+[strategy sat]
+use sat
+depth 5
