@@ -177,6 +177,10 @@ automatic mode, roles, sample flow and latency on their own.
        gains, enable, sweep
      - ``tx_random``, ``tx_random_rinit``, ``tx_latency``, ``tx_timed``,
        ``tx_reset``, ``tx_rx``, ``tx_gain``, ``tx_enable``, ``tx_sweep``
+   * - Beams on different active banks after swaps of some beams, each on
+       its own sample, every bank with its own coefficients, transmit gain
+       and shifts, every ``m_elem`` sample compared
+     - ``tx_beam_selects``
    * - Navigation records, readiness, timestamp loads, mast table,
        staleness
      - ``nav_records``, ``nav_ready``, ``nav_tsload``, ``nav_mast_table``,

@@ -312,13 +312,23 @@ def run_measures(log, tally, tag_index):
                 tally.ok()
         elif name == "TX_LATENCY":
             tx_model.measure_latency(words, where, log, tally)
+        elif name == "TX_CHECKED_ALL":
+            txlog = getattr(log, "tx", None)
+            total = len(txlog.out_cycle) if txlog is not None else 0
+            matched = getattr(txlog, "matched", 0) if txlog is not None else 0
+            print("measure: TX_CHECKED_ALL %d of %d m_elem samples bit-exact" % (matched, total))
+            if total == 0 or matched != total:
+                tally.fail(-1, "MEASURE TX_CHECKED_ALL", "every m_elem sample bit-exact",
+                           "%d of %d" % (matched, total))
+            else:
+                tally.ok()
         elif name == "RESID_FREQ":
             nav_model.measure_resid(words, where, tally, log)
         elif name in adapt_model.MEASURES:
             pass
         else:
             print("check: error: %s: unknown measurement %s" % (where, name))
-            tally.fail(-1, "MEASURE", "SFDR, LATENCY, TX_LATENCY or RESID_FREQ", name)
+            tally.fail(-1, "MEASURE", "SFDR, LATENCY, TX_LATENCY, TX_CHECKED_ALL or RESID_FREQ", name)
 
 
 # ---------------------------------------------------------------------------

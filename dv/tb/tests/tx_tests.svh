@@ -402,6 +402,114 @@ task automatic tx_test_sweep();
   tx_report("sweep");
 endtask
 
+// Fill a beam's shadow with 16-bit coefficients and a gain and receive shift that differ
+// from those of its active bank
+task automatic tx_fill_distinct(input int beam, inout int mant[4][2], inout int gain_shift[4][2],
+                                inout int rx_shift[4][2]);
+  int bank;
+  int other;
+  logic [17:0] value;
+  tx_wait_free(beam, bank);
+  other = 1 - bank;
+  for (int e = 0; e < N_ELEM; e++) begin
+    for (int k = 0; k < N_TAP; k++) begin
+      for (int part = 0; part < 2; part++) begin
+        value = 18'($urandom & 32'hFFFF);
+        if (value[15]) value = value | 18'h30000;
+        tx_wr(coef_addr(bank, beam, e, k) + 16'(4 * part), 32'(value));
+      end
+    end
+  end
+  do mant[beam][bank] = $urandom_range(64, 255); while (mant[beam][bank] == mant[beam][other]);
+  do gain_shift[beam][bank] = $urandom_range(23, 25);
+  while (gain_shift[beam][bank] == gain_shift[beam][other]);
+  do rx_shift[beam][bank] = $urandom_range(14, 20); while (rx_shift[beam][bank] == rx_shift[beam][other]);
+  tx_wr(beam_addr(beam, bank ? OFS_SHIFT1 : OFS_SHIFT0), {
+        8'd0, 8'(mant[beam][bank]), 3'd0, 5'(gain_shift[beam][bank]), 3'd0, 5'(rx_shift[beam][bank])});
+endtask
+
+// Beams on different active banks: swaps of some beams only, each on its own sample
+task automatic tx_test_beam_selects();
+  int mant[4][2];
+  int gain_shift[4][2];
+  int rx_shift[4][2];
+  int master[4];
+  int order[$];
+  int offsets[$];
+  int offset;
+  logic [31:0] mask;
+  logic [31:0] state;
+  logic [63:0] t;
+  bit mixed;
+
+  if (N_BEAM < 2) begin
+    tx_fail("needs two beams or more");
+    return;
+  end
+  for (int b = 0; b < 4; b++) begin
+    master[b] = 0;
+    for (int bank = 0; bank < 2; bank++) begin
+      mant[b][bank] = 128;
+      gain_shift[b][bank] = 7;
+      rx_shift[b][bank] = 0;
+    end
+  end
+  tx_start();
+  tx_random_static();
+  elem_random(70);
+  tx_modem_random(95, 14);
+  tx_enable(1);
+
+  // Every beam onto its own bank 1, a permuted map and a distinct NCO per beam
+  for (int b = 0; b < N_BEAM; b++) tx_fill_distinct(b, mant, gain_shift, rx_shift);
+  tx_wr(ADDR_SHADOW_CTRL, TX_BEAMS);
+  t = ts_now_model() + 400;
+  tx_command(KIND_SWAP, 0, t, TX_BEAMS, 32'd0);
+  tx_command(KIND_MAP, 0, t + 9, tx_random_map(1), 32'd0);
+  for (int b = 0; b < N_BEAM; b++)
+    tx_command(KIND_NCO, b, t + 64'(3 * b), 32'(300000 * (2 * b - 3) + $urandom_range(0, 9999)),
+               32'd0);
+  for (int b = 0; b < N_BEAM; b++) master[b] = 1;
+  while (ts_now_model() < t + 300) @(posedge clk);
+
+  // Rounds that swap a part of the beams, never all of them
+  for (int round = 1; round <= 6; round++) begin
+    do begin
+      mask = 32'($urandom_range(1, (1 << N_BEAM) - 2));
+      mixed = 0;
+      for (int b = 1; b < N_BEAM; b++)
+        if ((master[b] ^ int'(mask[b])) != (master[0] ^ int'(mask[0]))) mixed = 1;
+    end while (!mixed);
+    order.delete();
+    for (int b = 0; b < N_BEAM; b++) if (mask[b]) order.push_back(b);
+    order.shuffle();
+    foreach (order[i]) tx_fill_distinct(order[i], mant, gain_shift, rx_shift);
+    tx_wr(ADDR_SHADOW_CTRL, mask);
+
+    // One swap command per beam, each on a sample of its own
+    t = ts_now_model() + 300;
+    offsets.delete();
+    foreach (order[i]) begin
+      do offset = $urandom_range(0, 60); while (offset inside {offsets});
+      offsets.push_back(offset);
+      tx_command(KIND_SWAP, 0, t + 64'(offset), 32'd1 << order[i], 32'd0);
+    end
+    $display("[%0d] tx: round %0d swaps mask %0h at %0h plus %p", cyc_now(), round, mask, t,
+             offsets);
+    foreach (order[i]) master[order[i]] ^= 1;
+    while (ts_now_model() < t + 64'(60 + 400)) @(posedge clk);
+
+    // Master selects as swapped
+    tx_read(ADDR_SHADOW_STATE, state);
+    for (int b = 0; b < N_BEAM; b++)
+      if (int'(state[16+b]) != master[b])
+        tx_fail($sformatf("beam %0d active bank %0d, expected %0d", b, state[16+b], master[b]));
+    $display("[%0d] tx: active banks %p", cyc_now(), master);
+  end
+  measure("TX_CHECKED_ALL");
+  tx_report("beam selects");
+endtask
+
 task automatic run_tx_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -413,6 +521,7 @@ task automatic run_tx_test(input string name, output bit found);
     "tx_gain": tx_test_gain();
     "tx_enable": tx_test_enable();
     "tx_sweep": tx_test_sweep();
+    "tx_beam_selects": tx_test_beam_selects();
     default: found = 0;
   endcase
   if (found) $display("[%0d] tx: test %s body done, %0d errors", cyc_now(), name, tx_errors);
