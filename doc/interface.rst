@@ -162,8 +162,9 @@ The value loaded therefore belongs to the ``frame_sync`` cycle, and the
 samples in between keep tags of the old time base. The delay lets every
 command already applied land before the tags change. While the load is
 pending no queued command is applied, and in the load cycle every queued
-command is cancelled (see Timed commands). ``TS_LOAD_ARM`` clears and
-``INT_STAT.TS_LOADED`` sets in the load cycle. A ``frame_sync`` while a load
+command is cancelled (see Timed commands). ``TS_LOAD_ARM`` reads 0
+from the cycle after the load cycle, and ``INT_STAT.TS_LOADED`` reads 1 from
+the second cycle after it (see Interrupts). A ``frame_sync`` while a load
 is pending is ignored. After a load, the next boundary is
 ``TS_LOAD + FRAME_LEN``. ``FRAME_NEXT`` changes only at a boundary or a
 load, and with ``FRAME_LEN`` at 0 it holds the last boundary.
@@ -1032,13 +1033,25 @@ elements or snapshots beyond the build get ``SLVERR``.
 Interrupts
 ~~~~~~~~~~
 
-A hardware event sets its ``INT_STAT`` bit while the bit's ``INT_STAT_EN``
-is 1. The bit reads 1 no later than two cycles after the event (the
-judgement of a command, its apply, the load cycle or the sample that
-saturated). Status registers set by hardware (``SEQ_STATUS``, ``LATE_TS``,
-``LATE_CMD``, ``LAST_INS_NOW``, ``LAST_INS_T``, ``CANCEL_CNT``) follow the
-same bound. A set and a W1C clear in the same cycle leave the bit set. ``irq`` is
-registered and follows ``INT_STAT & INT_SIG_EN`` one cycle later.
+Every hardware event has an event cycle ``E``, given for each bit in the
+table below. The event sets its ``INT_STAT`` bit so that the bit reads 1 from
+cycle ``E + 2``, provided the bit's ``INT_STAT_EN`` is 1 in cycle ``E + 1``.
+The status registers that record an event change in the same cycle
+``E + 2`` (see Status registers). A W1C write clears its bits in the cycle in
+which ``BVALID`` rises, and a bit that a hardware event sets in that same
+cycle reads 1. An ``INT_FORCE`` write sets its bits in the cycle in which
+``BVALID`` rises, provided their ``INT_STAT_EN`` bits are 1 in the cycle
+before.
+
+``irq`` is registered. It is 1 in cycle ``c + 1`` exactly when
+``INT_STAT & INT_SIG_EN`` is nonzero in cycle ``c``. An event whose signal
+enable is set therefore raises ``irq`` in cycle ``E + 3``, and a W1C write or
+an ``INT_SIG_EN`` write that leaves no enabled bit set lowers ``irq`` in the
+cycle after ``BVALID`` rises.
+
+In the table, ``J`` is the judgement cycle of a command (Timed commands),
+``t`` the tag of a sample and ``B`` the timestamp of a committed handover.
+Cycles given as a value of ``now`` assume no timestamp load in between.
 
 .. list-table::
    :header-rows: 1
@@ -1046,69 +1059,156 @@ registered and follows ``INT_STAT & INT_SIG_EN`` one cycle later.
    * - Bit
      - Name
      - Event
+     - Event cycle ``E``
    * - 0
      - ``LATE``
      - a command refused as late
+     - ``J``
    * - 1
      - ``QFULL``
      - a command refused on a full queue
+     - ``J``
    * - 2
      - ``CANCEL``
-     - queued commands cancelled by a timestamp load or a control-plane reset
+     - one or more queued commands cancelled by a timestamp load or a
+       control-plane reset
+     - the load cycle, or the first cycle of the control-plane reset
    * - 3
      - ``SWAP_REFUSED``
      - a swap refused because a shadow was not ready
+     - ``J``
    * - 4
      - ``CMD_INVALID``
      - a command refused as invalid
+     - ``J``
    * - 5
      - ``TS_LOADED``
      - the timestamp was loaded
+     - the load cycle, the first in which ``now`` reads
+       ``TS_LOAD + D_LOAD``
    * - 6
      - ``RX_SAT``
-     - a receive saturation event
+     - an element sample saturated in the ingest stage, or a beam output
+       sample saturated in the combiner or the rotator
+     - ingest: the cycle where ``now`` is ``t + 5``, in which the
+       corrected sample is rounded to 16 bits. Output: the cycle where
+       ``now`` is ``t + L_RX - 2``, in which the sample enters the beam
+       output stage, whether or not a port presents it
    * - 7
      - ``TX_UNDERFLOW``
      - an enabled transmit port had no sample
+     - a cycle in which ``s_tx_tready`` is high and ``s_tx_tvalid`` of a
+       port enabled in ``TX_EN`` is low
    * - 8
      - ``TRAIN_SKIP``
-     - a training window was skipped
+     - a training window was skipped or dropped
+     - correlator: the cycle in which it takes a request that it skips, or
+       the first cycle in which a dropped window is no longer open (the
+       second cycle after its request was taken when ``T0`` was already
+       too close). Scheduler: the cycle in which it skips or drops a
+       window
    * - 9
      - ``SLOT_CONFLICT``
      - two served masts share a training slot
+     - correlator: the cycle in which it takes the refused request.
+       Scheduler: the cycle before ``HO_STATUS`` first shows the beam as
+       blocked
    * - 10
      - ``WEAK_TRAIN``
      - training was weak
+     - the cycle in which the solver reports the result (``sol_valid``)
    * - 11
      - ``FALLBACK``
      - the solver fell back to the steering vector
+     - the cycle in which the solver reports the result (``sol_valid``)
    * - 12
      - ``NAV_STALE``
      - navigation older than ``COAST_AGE``
+     - the first cycle in which the held record's age exceeds
+       ``COAST_AGE``, one cycle before ``geo_stale`` rises
    * - 13
      - ``NAV_ALARM``
      - navigation older than ``MAX_AGE``
+     - the first cycle in which the held record's age exceeds ``MAX_AGE``,
+       one cycle before ``geo_alarm`` rises
    * - 14
      - ``HO_DEFER``
      - a handover was deferred
+     - the cycle in which the scheduler defers, one cycle before
+       ``DEFER_CNT`` counts
    * - 15
      - ``NAV_REJECT``
      - a navigation record was rejected
+     - the cycle after the record was taken, in which it is judged
    * - 16
      - ``HO_DONE``
      - a handover was committed
+     - the cycle where ``now`` is ``B``
    * - 17
      - ``WEIGHTS_READY``
      - the generator marked a shadow ready
+     - the generator's ready-marking cycle (see Coefficient generator,
+       Runs)
    * - 18
      - ``DEFER_ALARM``
      - the handover deferral limit was reached
+     - the cycle of the deferral that brings ``DEFER_CNT`` to
+       ``DEFER_LIMIT``
    * - 19
      - ``VEL_ALARM``
      - the velocity changed sign in automatic mode
+     - the ``geo_valid`` cycle that carries the negative velocity
    * - 20
      - ``SWAP_DONE``
      - a bank swap was applied
+     - the apply cycle, where ``now`` is ``T - A``
+
+Because the judgement of a software push takes place two cycles before
+``BVALID`` rises while no other source requests, the bit of a refused push
+reads 1 in the cycle in which its ``BVALID`` rises.
+
+Status registers
+~~~~~~~~~~~~~~~~
+
+The registers below record events of the sequencer and the navigation
+input. Each shows an event from cycle ``E + 2`` on, the same cycle in which
+the event's ``INT_STAT`` bit would read 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Event
+     - Event cycle ``E``
+   * - ``SEQ_STATUS`` 4:0
+     - an insertion accepted from any source, an apply that removes
+       entries, a cancel
+     - ``J``, the apply cycle, the load cycle or the first cycle of the
+       control-plane reset
+   * - ``SEQ_STATUS`` 8, 11:9
+     - the judgement of a software push
+     - ``J``
+   * - ``LAST_INS_NOW``, ``LAST_INS_T``
+     - the judgement of a software push
+     - ``J``
+   * - ``LATE_TS``, ``LATE_CMD``
+     - a command of any source refused as late
+     - ``J``
+   * - ``CANCEL_CNT``
+     - one or more queued commands cancelled
+     - the load cycle or the first cycle of the control-plane reset
+   * - ``NAV_STATUS.REJECT_CNT``
+     - a navigation record rejected
+     - the cycle after the record was taken
+
+``SEQ_STATUS`` 4:0 in cycle ``c + 2`` therefore counts the entries held
+after cycle ``c``: an insertion accepted in ``c`` is counted, and the entries
+applied or cancelled in ``c`` are not.
+The outcome of a software push (``SEQ_STATUS`` 8 and 11:9, ``LAST_INS_NOW``,
+``LAST_INS_T``, and ``LATE_TS`` with ``LATE_CMD`` when it was late) is
+therefore in place in the cycle in which its ``BVALID`` rises.
+``SHADOW_STATE`` and ``BEAM_MAP`` show the beam state itself, from the cycle
+after each change.
 
 Requests that meet
 ------------------
@@ -1118,9 +1218,9 @@ Requests that meet
 
    * - Requests
      - Outcome
-   * - Hardware set and W1C clear of one status bit
+   * - Hardware set and W1C clear of one status bit in one cycle
      - bit stays set
-   * - ``INT_FORCE`` and hardware set of one bit
+   * - ``INT_FORCE`` and hardware set of one bit in one cycle
      - bit set
    * - Counter clear and increment
      - counter 0
@@ -1468,8 +1568,9 @@ reported. It holds its slot until the last sample of its second sequence has
 been read. A window whose first sample is no longer ahead, because ``T0`` was
 less than ``now + 4`` when it was taken or because a timestamp load moved the
 tags past it, is dropped in the cycle after it is taken (or when the tags
-pass it) and counts as skipped. Such a drop sets ``TRAIN_SKIP`` three
-cycles after the request is taken, a judged skip or refusal one cycle after.
+pass it) and counts as skipped. After such a drop ``TRAIN_SKIP`` reads 1
+four cycles after the request was taken, and after a judged skip or refusal
+its bit reads 1 two cycles after (see Interrupts).
 Two skips in one cycle give one event.
 
 ``BUSY`` (``train_busy``) stays set from the window until the beam's result
@@ -2110,8 +2211,9 @@ During a run, register writes to the beam's shadow coefficients and shifts
 are refused with ``SLVERR``. The run writes every coefficient of the beam's shadow
 bank once, in the order element 0 tap 0, element 0 tap 1, and so on, then
 the receive shift, ``TX_SHIFT`` and ``TX_MANT`` of that bank in one cycle,
-and marks the shadow ready in the next cycle. ``INT_STAT.WEIGHTS_READY`` is
-set in the same cycle.
+and marks the shadow ready in the next cycle, the ready-marking cycle. The
+shadow reads ready from the cycle after it and ``INT_STAT.WEIGHTS_READY``
+from the second cycle after it.
 
 If the shadow leaves the free state during a run (you mark it ready through
 ``SHADOW_CTRL``), the run stops at once and writes nothing more. A training
@@ -2374,9 +2476,9 @@ timestamp is accepted. An accepted record replaces the held record and is
 used from the second cycle after it was taken, so two records taken in
 consecutive cycles are judged in order, the second against the first. A
 rejected record changes nothing except ``NAV_STATUS.REJECT_CNT``, which
-counts up and saturates at 65535, and ``INT_STAT.NAV_REJECT``. Both follow
-the bound of Interrupts, and ``ev_nav_reject`` pulses in the second cycle
-after the record was taken.
+counts up and saturates at 65535, and ``INT_STAT.NAV_REJECT``. Both change
+in the third cycle after the record was taken (see Interrupts), and
+``ev_nav_reject`` pulses in the second cycle after it.
 
 The predictor keeps the age of the held record in cycles. A record taken in
 the cycle where ``now`` is ``n`` has the age ``n - t_rec`` in that cycle,
@@ -2513,9 +2615,9 @@ is held and ``age > COAST_AGE`` in cycle ``k``. ``geo_alarm``
 ``age > MAX_AGE`` in cycle ``k``. While stale, the predictor goes on
 extrapolating the held record (it coasts). While the alarm holds, ticks make
 no prediction, so every output keeps its last value, and the scheduler
-commits no new handover. Each flag sets its interrupt status bit
-(``NAV_STALE``, ``NAV_ALARM``) in the cycle it rises, through a one-cycle
-event (``ev_nav_stale``, ``ev_nav_alarm``). An accepted record whose age is
+commits no new handover. Each flag pulses a one-cycle event
+(``ev_nav_stale``, ``ev_nav_alarm``) in the cycle it rises, and its interrupt
+status bit (``NAV_STALE``, ``NAV_ALARM``) reads 1 from the next cycle. An accepted record whose age is
 within the limits clears both flags in the third cycle after it is taken.
 
 Mast table
@@ -3019,7 +3121,9 @@ The scheduler's and the tracker's registers occupy global offsets 0x0E0 to
        per beam, 23:20 ``MAST_VALID`` per beam
 
 Fields of beams from ``N_BEAM`` on read 0. ``HO_STATUS`` and ``TRK_STATUS``
-follow the bound of Interrupts. A change of ``HO_CFG``, ``HO_MARGIN`` or the
+show the scheduler's state from the cycle after it changes, so a field that
+changes with an interrupt event reads its new value one cycle before the
+event's ``INT_STAT`` bit. A change of ``HO_CFG``, ``HO_MARGIN`` or the
 tracker registers applies from the next decision that reads it.
 
 Interrupts
