@@ -3334,12 +3334,58 @@ error of a straight-line NCO against the Doppler curvature near a mast
 Limits
 ~~~~~~
 
-The loop corrects only what the prediction misses, once a frame. With 1 ms
-frames and the reset gains it follows the Doppler error of a 0.3 m
-navigation position error through a mast pass (176 kHz/s at closest
-approach) to about 2 Hz rms. With 10 ms frames the same error leaves about
-110 Hz rms, and the 50 Hz target needs position errors of about 0.1 m or
-less near a mast. Acquisition with 10 ms frames must average the noisy
+The loop corrects only what the prediction misses, once a frame, so the
+navigation's position accuracy near a mast sets the residual frequency
+error. A position error ``b`` along the track shifts the predicted Doppler
+curve by ``b / v`` in time. For a mast at lateral distance ``d``, with ``x``
+the along-track distance to it and ``r = sqrt(x^2 + d^2)``, the predicted
+Doppler, rate and curvature then miss by
+
+.. code-block:: text
+
+   df   = b (v / lambda) d^2 / r^3          largest at closest approach, b v / (lambda d)
+   drho = 3 b (v^2 / lambda) d^2 x / r^5    zero at closest approach, largest at x = d/2
+   ddf  = 3 b v^3 / (lambda d^3)            curvature of df at closest approach
+
+At 350 km/h, 5 m and 28 GHz these are 1,816 Hz, 30.3 kHz/s and 2.06 MHz/s^2
+per metre of ``b``, and the error lasts about ``d / v`` = 51 ms on either side
+of the mast.
+
+While the loop settles within a few frames of that time, it follows the
+error with a phase error of ``T^2 drho / beta`` turns and leaves a mean
+frequency error of ``T^2 ddf / beta`` in each frame, plus a ramp of
+``drho T / 2`` either way within the frame, because the NCO rate carries the
+predicted rate alone. Both grow with ``T^2``. Once the phase error reaches
+half a turn the phase detector slips cycles, and the loop removes nothing of
+the error near the mast. The 50 Hz target therefore needs
+
+.. code-block:: text
+
+   b <= min( beta / (2 T^2 drho1),  50 Hz / (T^2 ddf1 / beta + drho1 T / 2) )
+
+with ``drho1`` and ``ddf1`` the rate and curvature per metre above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame, gains
+     - Left by the loop near the mast, per metre of ``b``
+     - ``b`` for 50 Hz at closest approach
+     - ``b`` for 50 Hz rms over 1.2 s centred on the mast
+   * - 1 ms, reset gains (``beta`` = 0.125)
+     - phase error up to 0.24 turns, residual up to 32 Hz (16.5 Hz mean and
+       a 15 Hz ramp) of the 1,816 Hz
+     - 1.6 m
+     - 2 m, where the phase error reaches half a turn
+   * - 10 ms, gains divided by 10 (``beta`` = 0.125)
+     - phase error up to 24 turns, so beyond 2 cm the residual is the whole
+       1,816 Hz, and 410 Hz rms over 1.2 s
+     - 2 cm
+     - 0.12 m
+
+Frames of 10 ms are therefore usable through a mast pass only with
+centimetre navigation near the mast, and frames of 1 ms or shorter are
+recommended. Acquisition with 10 ms frames must average the noisy
 two-sequence estimate to well inside plus or minus 50 Hz, so set
 ``ACQ_SHIFT`` to 3 or more and expect acquisition to take several
 averages.

@@ -25,9 +25,17 @@ Failing tests kept in the suite
        they weight the channel by the training spectrum and not the data's.
        No end-to-end bound is specified yet.
    * - ``trk_pass_10ms`` with 0.3 m navigation bias (tracker testbench)
-     - 112 Hz rms against the 50 Hz target. With frames of 10 ms the loop
-       needs the navigation within about 0.1 m near a mast (0.1 m gave
-       30 Hz rms). At 1 ms frames the same bias gives 1.6 Hz rms.
+     - 112 Hz rms over the testbench's 1.2 s window against the 50 Hz
+       target (``make units``). The loop's analysis in the interface
+       specification (Doppler tracker, Limits) accounts for it. With 10 ms
+       frames the loop's phase error near the mast would reach 24 turns per
+       metre of position error, so beyond about 2 cm it slips cycles and
+       leaves the whole prediction error, 1,816 Hz per metre at closest
+       approach and about 410 Hz rms per metre over 1.2 s (120 Hz for
+       0.3 m). The target over that window needs 0.12 m (0.1 m gave 30 Hz
+       rms), and at closest approach 2 cm. At 1 ms frames the same bias
+       gives 1.6 Hz rms. The loop as specified cannot meet the target with
+       this bias and frame length, so the case stays a known failure.
    * - ``low_load`` at ``N_ELEM`` 32 (solver testbench)
      - At ``LOAD`` of 2^-12 with three 31 dB interferers the weight error
        reaches 2^-9.7 against the 2^-10 bound. The specification states
