@@ -103,9 +103,9 @@ EQY_MUTANTS ?= m16 m31
 mutants-eqy:
 	$(PYTHON) dv/mutants.py prove --build $(BUILD)/mutants-eqy --proof-jobs $(JOBS) $(EQY_MUTANTS)
 
+# Every proof job of dv/formal, each complete within its wall-clock limit
 formal:
-	mkdir -p $(BUILD)/formal
-	cd dv/formal && sby -f -d ../../$(BUILD)/formal/seq lsbf_seq.sby
+	$(PYTHON) dv/formal/run_formal.py --jobs $(JOBS) --build $(BUILD)/formal
 
 clean:
 	rm -rf $(BUILD)

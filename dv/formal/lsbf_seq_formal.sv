@@ -5,25 +5,25 @@
 module lsbf_seq_formal #(
     parameter N_BEAM = 4
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              frame_sync,
-    input logic [      31:0] cfg_frame_len,
-    input logic [      63:0] cfg_load_value,
-    input logic              load_arm,
-    input logic              ctl_request,
-    input logic [       2:0] req_valid,
-    input logic [       5:0] req_kind,
-    input logic [       5:0] req_beam,
-    input logic [       2:0] req_imm,
-    input logic [     191:0] req_ts,
-    input logic [      95:0] req_arg0,
-    input logic [      95:0] req_arg1,
-    input logic              sw_ctrl_we,
-    input logic [       3:0] sw_ready,
-    input logic [       3:0] sw_discard,
-    input logic [N_BEAM-1:0] gen_ready,
-    input logic [N_BEAM-1:0] ho_discard
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    frame_sync,
+    input logic [            31:0] cfg_frame_len,
+    input logic [  `LSBF_TS_W-1:0] cfg_load_value,
+    input logic                    load_arm,
+    input logic                    ctl_request,
+    input logic [             2:0] req_valid,
+    input logic [             5:0] req_kind,
+    input logic [             5:0] req_beam,
+    input logic [             2:0] req_imm,
+    input logic [3*`LSBF_TS_W-1:0] req_ts,
+    input logic [            95:0] req_arg0,
+    input logic [            95:0] req_arg1,
+    input logic                    sw_ctrl_we,
+    input logic [             3:0] sw_ready,
+    input logic [             3:0] sw_discard,
+    input logic [      N_BEAM-1:0] gen_ready,
+    input logic [      N_BEAM-1:0] ho_discard
 );
 
   localparam int RST_LEN = `LSBF_RST_LEN;
@@ -32,13 +32,13 @@ module lsbf_seq_formal #(
   logic ctl_rst;
   logic ctl_rst_start;
 
-  logic [63:0] ts_now, load_delta, frame_last, frame_next;
+  logic [`LSBF_TS_W-1:0] ts_now, load_delta, frame_last, frame_next;
   logic load_pending, load_done, frame_boundary;
   logic [2:0] req_ready;
   logic rsp_valid, rsp_refused;
   logic [1:0] rsp_src;
   logic [2:0] rsp_reason;
-  logic [63:0] rsp_now, rsp_ts, late_ts;
+  logic [`LSBF_TS_W-1:0] rsp_now, rsp_ts, late_ts;
   logic [2*N_BEAM-1:0] shadow_state;
   logic [N_BEAM-1:0] swap_queued, swap_cancel, apply_swap, apply_nco, master_sel;
   logic [32*N_BEAM-1:0] apply_freq, apply_rate;
@@ -61,9 +61,10 @@ module lsbf_seq_formal #(
     end
   end
 
-  // Keep the time base far from the 64-bit wrap, which it never reaches
+  // Keep the time base clear of its wrap, which the 64-bit count never reaches
   always_comb begin
-    assume (!cfg_load_value[63]);
+    assume (!cfg_load_value[`LSBF_TS_W-1]);
+    assume (!ts_now[`LSBF_TS_W-1]);
   end
 
   // Run a control reset as the register block does
