@@ -98,7 +98,7 @@ mutants:
 mutants-ci: mutants
 
 # Equivalence proofs of the rows named, one after another
-EQY_MUTANTS ?= m16 m31
+EQY_MUTANTS ?= m16 m31 m36
 
 mutants-eqy:
 	$(PYTHON) dv/mutants.py prove --build $(BUILD)/mutants-eqy --proof-jobs $(JOBS) $(EQY_MUTANTS)

@@ -302,9 +302,11 @@ def run(args):
 def prove_row(row, args):
     """Equivalence proof of one row with its job in dv/formal: a pass is complete, anything else fails."""
     row_id = row["id"]
-    job = os.path.join(ROOT, "dv", "formal", f"mutant_{row_id}.eqy")
-    if not os.path.exists(job):
-        return {"passed": False, "detail": f"no proof job {os.path.relpath(job, ROOT)}"}
+    jobs = [os.path.join(ROOT, "dv", "formal", f"mutant_{row_id}.{kind}") for kind in ("eqy", "ys")]
+    jobs = [job for job in jobs if os.path.exists(job)]
+    if len(jobs) != 1:
+        return {"passed": False, "detail": f"{len(jobs)} proof jobs dv/formal/mutant_{row_id}.*, one needed"}
+    job = os.path.relpath(jobs[0], ROOT)
 
     # Lay out the faulty copy as rtl/ beside the unchanged RTL as gold/
     if apply_copy(row, args.build) is None:
@@ -315,14 +317,23 @@ def prove_row(row, args):
         shutil.copytree(os.path.join(ROOT, "dv", part), os.path.join(folder, "dv", part))
     print(f"mutants: proving {row_id} ({row['file']}:{row['line']}) in {folder}", flush=True)
     log_path = os.path.join(folder, "proof.log")
-    command = ["eqy", "-f", "-j", str(args.proof_jobs), "-d", "proof",
-               os.path.join("dv", "formal", f"mutant_{row_id}.eqy")]
+
+    # An equivalence job, or a script that pairs the registers and proves every pair by induction
+    if job.endswith(".eqy"):
+        command = ["eqy", "-f", "-j", str(args.proof_jobs), "-d", "proof", job]
+    else:
+        command = ["yosys", "-q", "-l", log_path + ".yosys", "-s", job]
     code = run_step(command, log_path, args.limit, cwd=folder)
-    text = read_text(log_path)
-    proved = code == 0 and "Successfully proved designs equivalent" in text and "DONE (PASS" in text
-    partitions = text.count("Successfully proved equivalence of partition")
+    text = read_text(log_path) + read_text(log_path + ".yosys")
+    if job.endswith(".eqy"):
+        proved = code == 0 and "Successfully proved designs equivalent" in text and "DONE (PASS" in text
+        count = f"{text.count('Successfully proved equivalence of partition')} partitions proved"
+    else:
+        proved = code == 0 and "Equivalence successfully proven!" in text
+        match = re.search(r"Of those cells (\d+) are proven and 0 are unproven", text)
+        count = f"{match.group(1) if match else 'no'} matched signals proved"
     if proved:
-        return {"passed": True, "detail": f"equivalent, {partitions} partitions proved"}
+        return {"passed": True, "detail": f"equivalent, {count}"}
     reason = "time-out" if code == "timeout" else f"exit {code}"
     return {"passed": False, "detail": f"not proved ({reason}), log {log_path}"}
 
