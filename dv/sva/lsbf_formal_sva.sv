@@ -15,12 +15,14 @@ module lsbf_seq_apply_sva #(
     input logic [             `LSBF_TS_W-1:0] ts_now,
     input logic                               load_pending,
     input logic                               load_done,
-    input logic                               take,
+    input logic [                        2:0] req_ready,
+    input logic [         3*`LSBF_KIND_W-1:0] req_kind,
+    input logic [                        5:0] req_beam,
+    input logic [                        2:0] req_imm,
+    input logic [           3*`LSBF_TS_W-1:0] req_ts,
+    input logic [         3*`LSBF_DATA_W-1:0] req_arg0,
+    input logic [         3*`LSBF_DATA_W-1:0] req_arg1,
     input logic                               accept,
-    input logic                               take_imm,
-    input logic                               take_invalid,
-    input logic [             `LSBF_TS_W-1:0] take_ts_given,
-    input logic [                  ENT_W-1:0] take_entry,
     input logic                               ins_valid_reg,
     input logic [                  ENT_W-1:0] ins_entry_reg,
     input logic [      `LSBF_QUEUE_DEPTH-1:0] queue_valid_reg,
@@ -52,9 +54,36 @@ module lsbf_seq_apply_sva #(
   localparam int ARG1 = ARG0 + ARG_W;
 
   logic cancel_all;
+  logic take;
+  logic take_imm;
+  logic [TS_W-1:0] take_ts_given;
+  logic [ENT_W-1:0] take_entry;
   logic late_rule;
 
   assign cancel_all = load_done || ctl_rst_start;
+
+  // Form the taken command from the granted source's request, as the entry stores it
+  always_comb begin
+    take = req_ready != '0;
+    take_imm = 1'b0;
+    take_ts_given = '0;
+    take_entry = '0;
+    for (int src = 0; src < 3; src++) begin
+      if (req_ready[src]) begin
+        logic [`LSBF_KIND_W-1:0] kind;
+        kind = req_kind[src*`LSBF_KIND_W+:`LSBF_KIND_W];
+        take_imm = req_imm[src];
+        take_ts_given = req_ts[src*TS_W+:TS_W];
+        take_entry[TS_W-1:0] = req_imm[src] ? ts_now + TS_W'(D_MIN) : req_ts[src*TS_W+:TS_W];
+        take_entry[OP+:3] = {
+          kind == `LSBF_KIND_MAP, kind == `LSBF_KIND_NCO, kind == `LSBF_KIND_SWAP
+        };
+        take_entry[BEAM+:2] = req_beam[src*2+:2];
+        take_entry[ARG0+:ARG_W] = req_arg0[src*ARG_W+:ARG_W];
+        take_entry[ARG1+:ARG_W] = req_arg1[src*ARG_W+:ARG_W];
+      end
+    end
+  end
 
   // A timed command earlier than now + D_MIN is late
   assign late_rule = take && !take_imm &&
@@ -635,12 +664,14 @@ bind lsbf_sequencer lsbf_seq_apply_sva #(
     .ts_now         (ts_now),
     .load_pending   (load_pending),
     .load_done      (load_done),
-    .take           (take),
+    .req_ready      (req_ready),
+    .req_kind       (req_kind),
+    .req_beam       (req_beam),
+    .req_imm        (req_imm),
+    .req_ts         (req_ts),
+    .req_arg0       (req_arg0),
+    .req_arg1       (req_arg1),
     .accept         (accept),
-    .take_imm       (take_imm),
-    .take_invalid   (take_invalid),
-    .take_ts_given  (take_ts_given),
-    .take_entry     (take_entry),
     .ins_valid_reg  (ins_valid_reg),
     .ins_entry_reg  (ins_entry_reg),
     .queue_valid_reg(queue_valid_reg),
