@@ -65,10 +65,8 @@ Targets with little margin
 Checks not run yet
 ------------------
 
-Formal proofs in CI, place and route (``make pnr``), equivalence of the
-routed netlist and the gate-level test from unknown state are not run yet.
-The bounded proof of the sequencer, time base and beam state rules (``make
-formal``, depth 20, about 15 minutes) is outside CI. The 200 SINR scenarios
+Place and route (``make pnr``), equivalence of the routed netlist and the
+gate-level test from unknown state are not run yet. The 200 SINR scenarios
 run outside CI (``make sinr-full``, about one minute on eight idle cores); CI
 runs the first 24.
 
@@ -200,17 +198,23 @@ Weaknesses
        netlist. The solver never reads there, which only the RAM checker
        guards.
    * - Deliberate faults waived
-     - ``m23`` (a padded operand of the adder tree that no legal build
-       has) and ``m36`` (a zero-extension width in the solver's
-       triangular solves) are waived. The extra zeros of ``m36`` are cut
-       back to the 64-bit argument of the leading-one search, so the fault
-       cannot change a value, but a complete equivalence proof of the whole
-       solve module did not finish.
-   * - Transmit bank-select checks
-     - In a copy of the RTL where every beam's transmit coefficient select,
-       or its transmit gain select, is taken from beam 0, no checker
-       assertion fires in ``tx_random`` or ``tx_timed``. Whether the
-       model comparison of those tests fails on it was not recorded.
+     - ``m23`` (a padded operand of the adder tree) is waived, because the
+       padded operand exists only in a single-operand tree and no legal
+       build has fewer than four combiner operands.
+   * - Formal proofs at small sizes
+     - The proofs of ``make formal`` hold at the sizes that the verification
+       plan gives for each job (a queue of 4 entries and a 16-bit time base
+       kept clear of its wrap, 2 beams and 4 CORDIC iterations for the
+       generator). At the built sizes the same rules run only as concurrent
+       assertions in simulation.
+   * - Rules without a proof
+     - The RAM ports that wait for other users have no progress proof: the
+       correlator's training-slot port, which waits while a lane reads the
+       slot, and its snapshot read port. The solver's arbiters are proved
+       at four beams only, because at three beams the proof tool reports
+       multiple drivers of the argument of the arbiter's rotation function
+       and stops. The combiner's valid path across swaps is checked in
+       simulation only.
    * - Verilator
      - ``make vl-all`` builds one Verilator bench per parameter set of the
        test lists (15 benches, each holding the tests of every area), runs

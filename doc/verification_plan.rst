@@ -265,3 +265,110 @@ line the runner cannot read stops the run.
      - acquisition from 1 kHz and 1.8 kHz residuals, mast passes with 1 ms
        and 10 ms frames, navigation bias, timestamp load, reset, missed
        detections
+
+Formal proofs
+-------------
+
+``make formal`` runs the proof jobs of ``dv/formal`` on the job slots. Each
+job reads the RTL with the checkers of ``dv/sva`` and proves its properties
+for every input sequence from reset, at the small size given in the job.
+Every property is complete (k-induction or ABC's property-directed
+reachability), so no job has a depth limit on what it proves. A job that
+fails, ends undecided or passes its wall-clock limit of 600 s fails the
+target. The proofs take only immediate assertions, so each rule is written
+twice in its checker: as immediate assertions for the proof and as
+concurrent assertions, bound into the design, that run in every simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Size
+     - Properties
+     - Proof
+   * - ``lsbf_seq``: sequencer, time base, beam state
+     - queue of 4 entries, 16-bit time base held clear of its wrap, guard
+       of 4 cycles, control reset of 4 cycles
+     - the queue stays packed and sorted by timestamp, its count matches
+       its entries and never passes the depth, its head is never late; a
+       timed command earlier than ``now + D_MIN`` is refused and reported
+       late or invalid; an accepted command, picked freely by the proof and
+       formed from the granted source's request, stays queued until
+       ``now = T - A`` and leaves in exactly that cycle with its swap, NCO
+       load or map on the apply outputs, unless a
+       timestamp load or control reset cancels it; among commands of one
+       target and timestamp the last accepted wins; nothing applies while a
+       load is pending; every shadow state change has its cause; the guard
+       lasts ``GUARD_LEN`` cycles; a master select flips only on an applied
+       swap; the time base steps by one and jumps by the loaded amount
+     - 8-induction
+   * - ``lsbf_shadow``: generator, coefficient and beam register windows,
+       beam state
+     - 4 elements, 2 beams, 1 tap, 4 CORDIC iterations
+     - software writes coefficients and shifts only to the inactive bank of
+       a free shadow that the generator is not running on; the generator
+       writes and marks ready only a free shadow of the beam it runs; it
+       runs one beam at a time
+     - ABC ``pdr``
+   * - ``lsbf_beam_out``: receive beam output
+     - 4 beams, 16-bit timestamps
+     - every valid tag leaves exactly the ports that the applied map
+       enables, two cycles later, with the mapped beam's sample, tag and
+       mast index, whatever the map does meanwhile; nothing else leaves
+     - ABC ``pdr``
+   * - ``lsbf_axil``: AXI4-Lite slave
+     - as built
+     - a write whose address and data are held waits behind at most one
+       read on the register bus, a read behind at most one write, and each
+       response rises in the cycle after the register bus acknowledge
+     - ABC ``pdr``
+   * - ``lsbf_solver_arb``: the solver's arbiters
+     - 4 beams
+     - only requesting beams are granted, one at a time, and a beam that
+       keeps requesting is granted within ``N_BEAM`` cycles
+     - ABC ``pdr``
+
+The sequencer job also proves the time base's load bookkeeping (the count
+of the load window, the old time base beside it and the precomputed target
+and shift), which the load jump rests on, and a rule that only the proof
+needs: no command of the watched command's target and timestamp follows it
+in the queue unless it was accepted later. That rule has no concurrent twin,
+because simulation follows every accepted command at once. Swaps reach the
+combiner's coefficient selects only, so the beam output job covers map
+changes, and the combiner's valid path across swaps is checked in
+simulation only, by the combiner's own checker.
+
+Deliberate faults
+-----------------
+
+The fault table ``dv/mutants.tsv`` holds one-line faults, each a deliberate
+test bug applied to a copy of the RTL and never to the product. Rows 1 to 48
+were drawn with ``shuf`` from the operator list of ``dv/mutants.py``. Rows
+``m49`` and ``m50`` were written for the transmit per-beam selects: in the
+first every beam's transmit coefficient bank select, and in the second its
+transmit gain select, is taken from beam 0. ``tx_beam_selects`` catches
+both.
+
+``make mutants`` rechecks every row. A caught row must fail its catching
+test again, a row proved equivalent must pass its proof again, and a row
+whose line is gone must still find no line. A build error or a wall-clock
+time-out is never a catch, while the testbench's cycle watchdog is one. At
+most two rows may be waived, each with its reason in the table and in the
+known issues. ``make mutants-find`` searches a catching test for a row that
+has no verdict yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Rows
+   * - Caught by the recorded test
+     - 45 (``m49`` and ``m50`` by ``tx_beam_selects``)
+   * - Equivalent, proved by induction
+     - ``m16`` (complex multiplier, default widths), ``m31`` (1R1W RAM
+       wrapper, the four one-row macro sizes), ``m36`` (triangular solves,
+       4 elements and 1 beam)
+   * - Waived
+     - ``m23``, a padded adder-tree operand that no legal build has
+   * - Line gone
+     - ``m46``

@@ -63,10 +63,11 @@ arithmetic, and the register header for software is `lsbf_regs.h`.
 | `make test-long` | the largest builds and the 5 ms residual-frequency run, outside CI |
 | `make synth` | synthesis of the whole design for ASAP7 at 400 MHz with the timing summary |
 | `make synth-unit UNIT=lsbf_correlator` | synthesis of one unit on its own with the unit constraints |
-| `make mutants` | runs every deliberate one-line fault of `dv/mutants.tsv` without a catching test through the unit bench cases that compile its file, then the quick top-level tests, and records the catching test (`MUTANTS="m33 m44"` tries only those rows and leaves the table) |
-| `make mutants-eqy` | complete equivalence proofs of the faults that no test can catch |
+| `make mutants` | rechecks every row of the fault table `dv/mutants.tsv`: each caught deliberate fault against its catching test, each fault proved equivalent by its proof, and each row whose line is gone |
+| `make mutants-find` | searches a catching test for every row without a verdict, through the unit bench cases that compile its file and then the quick top-level tests, and records it (`MUTANTS="m33 m44"` tries only those rows and leaves the table) |
+| `make mutants-eqy` | the equivalence proofs of the faults that no test can catch, one after another |
 | `make vl-all` | the Verilator benches of every parameter set, every test on them, and line and branch coverage, outside CI |
-| `make formal` | bounded proof of the sequencer, time base and beam state rules (depth 20, outside CI) |
+| `make formal` | the proofs of `dv/formal` at small sizes: sequencer, time base and beam state, shadow ownership, beam output, AXI4-Lite progress and the solver's arbiters |
 
 The tools behind each target, with their versions, are named on the tools
 page in `tools/`.
@@ -84,7 +85,7 @@ page in `tools/`.
 | Output SINR against a float64 MVDR on the same snapshots and loading | within 0.5 dB on 95% of 200 scenarios | 200 of 200, largest difference 0.002 dB | `make sinr-full` (CI runs 24 with `make sinr`) |
 | Clock, ASAP7 slow corner, default build | 400 MHz | each unit on its own, synthesized with a 300 ps setup margin: ideal-clock worst slack -37.0 ps (solver), -33.2 ps (correlator), -29.6 ps (spreader), every other unit met; layout estimate, which includes the margin, -184 ps at worst (correlator), so no unit uses more than 184 ps of the margin | `make synth-unit` for each unit |
 | Size, default build | | 2,953,971 cells, summed over the units synthesized on their own | `make synth-unit` for each unit |
-| Deliberate one-line faults | 48 drawn | 43 caught, 2 proved equivalent (`m16`, `m31`), 2 waived (`m23`, `m36`), 1 whose line is gone (`m46`) | `make mutants`, `make mutants-eqy` |
+| Deliberate one-line faults | 48 drawn | 43 caught, 3 proved equivalent (`m16`, `m31`, `m36`), 1 waived (`m23`), 1 whose line is gone (`m46`); the 2 rows written for the transmit per-beam selects (`m49`, `m50`) caught by `tx_beam_selects` | `make mutants` |
 | Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 3.90 Hz rms in the default build (frames of 1 ms, 5 ms window at closest approach); 3.24 Hz rms in the reduced build (4 elements, 3 beams, 1 tap, frames of 20,000 samples, 80,000-sample window); both with an exact mast table | `make test-long` (`nav_mast_pass_long`), `make test` (`nav_mast_pass`) |
 
 The residual-frequency run in CI uses a reduced build and short frames so
