@@ -445,8 +445,9 @@ active bank and the other is the shadow. Each shadow has a state:
      - marked ready
    * - ready
      - 1
-     - ``SHADOW_CTRL.READY`` or the generator finishes, or a queued swap is
-       cancelled by a timestamp load
+     - ``SHADOW_CTRL.READY`` while no generator run holds the shadow, the
+       generator's ready mark, or a queued swap cancelled by a timestamp
+       load
      - swap queued (to queued), ``SHADOW_CTRL.DISCARD`` or a control-plane
        reset (to free)
    * - queued
@@ -460,8 +461,9 @@ active bank and the other is the shadow. Each shadow has a state:
      - ``GUARD_LEN`` cycles later (to free)
 
 Software writes coefficients and shifts only to the shadow of a beam in the
-free state. A write to the active bank or to a shadow that is not free gets
-``SLVERR`` and changes nothing. Reads of either bank always succeed. Each
+free state that no generator run holds (see Coefficient generator, Runs). A
+write to the active bank, to a shadow that is not free or to a held shadow
+gets ``SLVERR`` and changes nothing. Reads of either bank always succeed. Each
 ``SHADOW_CTRL`` bit is judged on its own beam's state in the cycle before
 ``BVALID`` rises. A bit that does not apply is ignored and the write gets
 ``SLVERR``, while the bits that apply take effect. Bits of beams from
@@ -1234,6 +1236,17 @@ Requests that meet
        judged in the load cycle uses the new ``now`` and stays
    * - ``SHADOW_CTRL`` and a state change of the same beam
      - the write is judged on the state before the change
+   * - ``SHADOW_CTRL.READY`` and a generator run that holds the beam's
+       shadow (Coefficient generator, Runs)
+     - the bit does not apply (``SLVERR``), the run goes on and marks the
+       shadow ready
+   * - ``SHADOW_CTRL.READY`` and a run of the same beam that would start in
+       the next cycle
+     - the bit applies, and the run does not start while the shadow is not
+       free
+   * - Coefficient or shift write and a generator run that holds the
+       beam's shadow
+     - the write does not apply (``SLVERR``)
    * - Coefficient write and a swap of the same beam
      - cannot meet, a swap needs a ready shadow and a write a free one
    * - AXI read and write of one register in one cycle
@@ -2207,20 +2220,59 @@ when its turn comes. A new training result of a beam replaces a pending one
 of the same beam, and aborts a run of that beam in progress, which then
 starts again with the new weights.
 
-During a run, register writes to the beam's shadow coefficients and shifts
-are refused with ``SLVERR``. The run writes every coefficient of the beam's shadow
-bank once, in the order element 0 tap 0, element 0 tap 1, and so on, then
-the receive shift, ``TX_SHIFT`` and ``TX_MANT`` of that bank in one cycle,
+The run writes every coefficient of the beam's shadow bank once, in the
+order element 0 tap 0, element 0 tap 1, and so on, then the receive shift, ``TX_SHIFT`` and ``TX_MANT`` of that bank in one cycle,
 and marks the shadow ready in the next cycle, the ready-marking cycle. The
 shadow reads ready from the cycle after it and ``INT_STAT.WEIGHTS_READY``
 from the second cycle after it.
 
-If the shadow leaves the free state during a run (you mark it ready through
-``SHADOW_CTRL``), the run stops at once and writes nothing more. A training
-run then stays pending and starts again from the beginning once the shadow
-is free again. A re-steer run is dropped. The shadow then holds a mixture of
-your coefficients and the generator's, so do not mark a shadow ready while
-the generator is busy with it.
+A run holds its beam's shadow from its start cycle to its ready-marking
+cycle, both included. The start cycle is the one in which the generator
+takes the pending request, one cycle before the run's first cycle. A run
+that a new training result of its beam aborts keeps holding the shadow until
+the new training run starts. While the shadow is held, a
+register write to its coefficients or shifts, and a ``SHADOW_CTRL.READY`` bit
+of the beam, do not apply. Such a write or bit is judged in the cycle before
+``BVALID`` rises, as every shadow rule, changes nothing and gives ``SLVERR``,
+while the other bits of a ``SHADOW_CTRL`` write still take effect. The run
+goes on and marks the shadow ready itself. A run starts only on a free
+shadow, and nothing else can move a free shadow out of the free state, so
+the shadow stays free and is written by the generator alone until the ready
+mark.
+
+In the generator's signals (see the microarchitecture document) the hold
+starts in the cycle before ``gen_busy`` of the beam rises and ends in the
+cycle in which ``gen_ready`` pulses, the last cycle of ``gen_busy``. After
+an abort by a new training result it also covers the cycles in which
+``gen_busy`` is low until the new run's start cycle. Every coefficient write (``gen_wr_en``) and the shift write (``gen_shift_wr_en``)
+of the run lie within it. For a ``SHADOW_CTRL.READY`` bit of beam ``b``
+judged in cycle ``j``, with a run of ``b`` whose start cycle is ``s`` and
+whose ready-marking cycle is ``r``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Judgement cycle
+     - Outcome
+   * - the shadow free and not held
+     - the bit applies and the shadow reads ready from ``j + 1``, so no run
+       of ``b`` can start from ``j + 1`` on. A training result stays
+       pending until the shadow is free again (after a discard, or after
+       its swap applies and the guard ends), and a re-steer request is
+       dropped as above
+   * - ``j = s``
+     - the bit does not apply (``SLVERR``), the run goes on
+   * - ``s < j < r``, before, between or after the run's writes
+     - the bit does not apply (``SLVERR``), the run goes on
+   * - ``j = r``
+     - the bit does not apply (``SLVERR``), and the run's own mark makes the
+       shadow ready from ``r + 1``
+   * - ``j > r``
+     - judged on the shadow state as usual, which is ready from ``r + 1``
+
+A control-plane reset that stops a run leaves the shadow free and no longer
+held, with part of the run's coefficients written. Write every coefficient
+and shift of that shadow before you mark it ready.
 
 A control-plane reset (``RESET.CTL``) drops every pending request and every
 run in progress, and returns the generator to its state after ``rst_n``: the

@@ -156,9 +156,11 @@ Weaknesses
        position and the train must run forward. The table has no reset, so
        every entry a beam or the index can name must be written first. The
        same holds for training slots.
-   * - Generator run stopped by software
-     - Marking a shadow ready in ``SHADOW_CTRL`` while the generator writes
-       it stops the run and leaves mixed coefficients in that shadow.
+   * - Generator run stopped by a control-plane reset
+     - Software can no longer stop a run, because ``SHADOW_CTRL.READY`` does
+       not apply to a shadow that a run holds. A control-plane reset still
+       stops a run and leaves part of its coefficients in the free shadow,
+       so software must write the whole shadow before marking it ready.
    * - Solver inputs
      - A ``res_valid`` for a beam still being solved is ignored, and only a
        checker reports it. Unknown inputs (for example an unwritten training
