@@ -80,7 +80,8 @@ Units
    * - ``lsbf_regs``
      - register file, windows, access rules
    * - ``lsbf_irq``
-     - interrupt status, enables, force
+     - interrupt status, enables, force, one extra register for the events
+       that pulse in their own event cycle
    * - ``lsbf_cmul``
      - pipelined complex multiplier
    * - ``lsbf_cmul_copies``

@@ -113,6 +113,7 @@ module lsbf_regs_glb #(
   reg     [      `LSBF_DATA_W-1:0] cmd_ctrl_reg;
   reg     [      `LSBF_TS_W/2-1:0] now_hi_reg;
   reg                              seq_refused_reg;
+  reg     [ `LSBF_QUEUE_CNT_W-1:0] seq_count_reg;
   reg     [    `LSBF_REASON_W-1:0] seq_reason_reg;
   reg     [        `LSBF_TS_W-1:0] last_now_reg;
   reg     [        `LSBF_TS_W-1:0] last_t_reg;
@@ -186,7 +187,7 @@ module lsbf_regs_glb #(
       `LSBF_REG_CMD_CTRL:        word = cmd_ctrl_reg;
       `LSBF_REG_CMD_PUSH:        word = {`LSBF_DATA_W{1'b0}};
       `LSBF_REG_SEQ_STATUS: begin
-        word[`LSBF_SEQ_STATUS_COUNT]   = queue_count;
+        word[`LSBF_SEQ_STATUS_COUNT]   = seq_count_reg;
         word[`LSBF_SEQ_STATUS_REFUSED] = seq_refused_reg;
         word[`LSBF_SEQ_STATUS_REASON]  = seq_reason_reg;
       end
@@ -338,6 +339,15 @@ module lsbf_regs_glb #(
       seq_reason_reg  <= rsp_reason;
       last_now_reg    <= rsp_now;
       last_t_reg      <= rsp_ts;
+    end
+  end
+
+  // Show the queue count with the outcomes, one cycle after the sequencer
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_count_reg <= {`LSBF_QUEUE_CNT_W{1'b0}};
+    end else begin
+      seq_count_reg <= queue_count;
     end
   end
 

@@ -119,6 +119,9 @@ module lsbf_sequencer #(
   reg     [   REASON_W-1:0] rsp_reason_reg;
   reg     [       TS_W-1:0] rsp_now_reg;
   reg     [       TS_W-1:0] rsp_ts_reg;
+  reg     [     KIND_W-1:0] rsp_kind_reg;
+  reg     [     BEAM_W-1:0] rsp_beam_reg;
+  reg                       rsp_imm_reg;
   reg                       ev_late_reg;
   reg                       ev_full_reg;
   reg                       ev_swap_refused_reg;
@@ -267,17 +270,20 @@ module lsbf_sequencer #(
       rsp_reason_reg  <= take_reason;
       rsp_now_reg     <= ts_now;
       rsp_ts_reg      <= take_ts;
+      rsp_kind_reg    <= take_kind;
+      rsp_beam_reg    <= take_beam;
+      rsp_imm_reg     <= take_imm;
     end
   end
 
-  // Record the last late command
+  // Record the last late command from the outcome
   always @(posedge clk) begin
     if (!rst_n) begin
       late_ts_reg   <= {TS_W{1'b0}};
       late_info_reg <= {LATE_INFO_W{1'b0}};
-    end else if (take && (take_reason == `LSBF_REASON_LATE)) begin
-      late_ts_reg   <= take_ts;
-      late_info_reg <= {take_src, 7'd0, take_imm, 2'd0, take_beam, 2'd0, take_kind};
+    end else if (ev_late_reg) begin
+      late_ts_reg   <= rsp_ts_reg;
+      late_info_reg <= {rsp_src_reg, 7'd0, rsp_imm_reg, 2'd0, rsp_beam_reg, 2'd0, rsp_kind_reg};
     end
   end
 
@@ -430,6 +436,8 @@ module lsbf_sequencer #(
   reg [MAP_W-1:0] apply_map_word_comb;
   reg [N_BEAM-1:0] queued_swaps;
   wire [CNT_W-1:0] cancel_count;
+  reg ev_cancel_reg;
+  reg [CNT_W-1:0] cancel_num_reg;
 
   reg [DEPTH*N_BEAM-1:0] nco_hit;
   reg [DEPTH*N_BEAM-1:0] nco_later;
@@ -494,6 +502,17 @@ module lsbf_sequencer #(
     end
   end
 
+  // Report a cancel one cycle later, as the refusals
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_cancel_reg  <= 1'b0;
+      cancel_num_reg <= {CNT_W{1'b0}};
+    end else begin
+      ev_cancel_reg  <= cancel_all && (cancel_count != {CNT_W{1'b0}});
+      cancel_num_reg <= cancel_all ? cancel_count : {CNT_W{1'b0}};
+    end
+  end
+
   assign apply_swap      = apply_swap_comb;
   assign apply_nco       = apply_nco_comb;
   assign apply_freq      = apply_freq_comb;
@@ -503,8 +522,8 @@ module lsbf_sequencer #(
   assign swap_cancel     = load_done ? queued_swaps : {N_BEAM{1'b0}};
   assign queue_count     = count_reg;
   assign cancel_count    = count_reg - leave_count;
-  assign ev_cancel       = cancel_all && (cancel_count != {CNT_W{1'b0}});
-  assign cancel_num      = cancel_all ? cancel_count : {CNT_W{1'b0}};
+  assign ev_cancel       = ev_cancel_reg;
+  assign cancel_num      = cancel_num_reg;
 
   assign rsp_valid       = rsp_valid_reg;
   assign rsp_src         = rsp_src_reg;

@@ -18,10 +18,22 @@ module lsbf_irq_sva (
 
   localparam int W = `LSBF_IRQ_W;
 
+  // Events that pulse in their own event cycle reach the status one cycle late
+  localparam logic [W-1:0] SAME_CYCLE = (W'(1) << `LSBF_IRQ_TS_LOADED) |
+      (W'(1) << `LSBF_IRQ_WEAK_TRAIN) | (W'(1) << `LSBF_IRQ_FALLBACK) |
+      (W'(1) << `LSBF_IRQ_WEIGHTS_READY);
+
+  logic [W-1:0] late_events;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) late_events <= '0;
+    else late_events <= hw_events & SAME_CYCLE;
+  end
+
   // Model the sets and clears of this cycle
   wire [W-1:0] clear = stat_we ? (wdata & wmask) : '0;
   wire [W-1:0] forced = force_we ? (wdata & wmask) : '0;
-  wire [W-1:0] set = (hw_events | forced) & int_stat_en;
+  wire [W-1:0] set = ((hw_events & ~SAME_CYCLE) | late_events | forced) & int_stat_en;
 
   default clocking cb @(posedge clk);
   endclocking

@@ -120,13 +120,20 @@ module lsbf_sequencer_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ctl_rst_start || load_done |=> queue_valid_reg == '0);
 
+  // A cancel is reported in the cycle after it, as the refusals
   a_cancel_number :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ev_cancel |-> cancel_num == queue_count - due_count);
+  assert property (@(posedge clk) disable iff (!rst_n) ev_cancel |-> cancel_num == $past(
+      queue_count - due_count
+  ));
 
   a_cancel_event :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ctl_rst_start || load_done) && queue_count != due_count |-> ev_cancel);
+      (ctl_rst_start || load_done) && queue_count != due_count |=> ev_cancel);
+
+  a_cancel_only_after :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_cancel |-> $past(
+      ctl_rst_start || load_done
+  ));
 
   a_full_only_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
