@@ -106,9 +106,20 @@ Units
    * - ``lsbf_solver`` and ``lsbf_solver_*``, ``lsbf_cordic_replay``
      - Givens QR on CORDIC cell engines, triangular solves, normalization,
        weak and fallback tests
-   * - ``lsbf_coef_gen`` and ``lsbf_coef_gen_*``, ``lsbf_lagrange``
-     - steering, Lagrange taps, rotation, normalization, transmit gain,
-       shadow writes, re-steering
+   * - ``lsbf_coef_gen``
+     - run engine, item pipeline, weight rotation, receive shift, shadow
+       writes
+   * - ``lsbf_coef_gen_req``
+     - requests, captured results, held training state, re-steering
+   * - ``lsbf_coef_gen_geom``, ``lsbf_lagrange``
+     - steering phases, element delays, Lagrange taps
+   * - ``lsbf_coef_gen_chan``
+     - channel response of the weights, channel phase, gain toward the
+       direction
+   * - ``lsbf_coef_gen_scale``, ``lsbf_coef_gen_txg``, ``lsbf_coef_gen_mul``
+     - normalization, transmit gain, the generator's multiplier
+   * - ``lsbf_coef_gen_lag``
+     - Lagrange taps held for the correlator
    * - ``lsbf_geometry``, ``lsbf_nav_input``, ``lsbf_geo_*``
      - navigation records, mast table, extrapolation, range, direction,
        Doppler and rate
