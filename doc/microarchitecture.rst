@@ -461,8 +461,10 @@ at once on its engines. For each it reports one result.
 
 The generator writes the shadow bank of a beam whose shadow is free, one
 complex coefficient per cycle, then the receive shift and the transmit gain,
-then marks the shadow ready. While it writes a beam, register writes to that
-beam's shadow are refused.
+then marks the shadow ready. It holds the shadow (``gen_hold``, the OR of
+``gen_busy`` and ``gen_claim``) from the start cycle of the run to the ready
+mark. Meanwhile register writes to that beam's shadow and ``SHADOW_CTRL.READY``
+bits of the beam are refused.
 
 .. list-table::
    :header-rows: 1
@@ -486,6 +488,10 @@ beam's shadow are refused.
    * - ``gen_busy``
      - 1 per beam
      - writing the beam's shadow
+   * - ``gen_claim``
+     - 1 per beam
+     - holding the beam's shadow without running it: the start cycle of a
+       run, and the cycles from an abort by a new result to the restart
    * - ``resteer_req``
      - 1 per beam
      - one cycle: re-steer the held weights
@@ -650,8 +656,12 @@ Coefficient generator
   window's start. The correlator should latch them when a window opens if
   it needs them fixed for the window.
 - ``gen_busy`` is high for the whole run, from the cycle after the request
-  is taken to the ready mark, not only while coefficients are written, so
-  that register writes cannot interleave with the run.
+  is taken to the ready mark, not only while coefficients are written.
+  ``gen_claim`` adds the cycle in which the request is taken, so that the
+  register block and the beam state refuse a ready mark or a shadow write
+  judged in that cycle as well.
+- A run never sees its shadow leave the free state, so the generator stops a
+  run only for a new result of the same beam or a control-plane reset.
 - Only ``phi_meas1`` (the first sequence, whose snapshots and channel vector
   produced the weights) enters the rotation.
 

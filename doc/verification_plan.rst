@@ -241,8 +241,10 @@ line the runner cannot read stops the run.
        vectors below 2^23 and an all-zero vector
    * - Coefficient generator
      - steering, adaptive and fallback results, re-steering, priority of a
-       result over a re-steer, a result waiting for a busy shadow, transmit
-       level, clamped delays
+       result over a re-steer, a result waiting for a busy shadow, ready
+       marks refused while a run holds its shadow (start cycle, writes,
+       ready-marking cycle, the gap after an abort), transmit level, clamped
+       delays
    * - Transmit path
      - random traffic with swaps, map changes, enables, resets and
        underflow at five builds

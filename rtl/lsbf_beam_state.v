@@ -16,6 +16,7 @@ module lsbf_beam_state #(
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                             sw_ctrl_err,
     input  wire [               N_BEAM-1:0] gen_ready,
+    input  wire [               N_BEAM-1:0] gen_hold,
     input  wire [               N_BEAM-1:0] ho_discard,
     input  wire [               N_BEAM-1:0] swap_queued,
     input  wire [               N_BEAM-1:0] swap_cancel,
@@ -70,11 +71,13 @@ module lsbf_beam_state #(
 
   // Judge each SHADOW_CTRL bit on its beam's state before this cycle's changes
   // A discard that meets a swap accepted in the same cycle does not apply,
-  // because the shadow leaves the ready state at the end of the cycle.
+  // because the shadow leaves the ready state at the end of the cycle. A
+  // ready mark does not apply while the generator holds the shadow, so that
+  // a shadow never turns ready with part of a run written.
   generate
     for (b = 0; b < N_BEAM; b = b + 1) begin : g_ctrl
       wire [SHADOW_W-1:0] state = shadow_all[b*SHADOW_W+:SHADOW_W];
-      assign ctrl_bad[b] = (sw_ready[b] && (state != `LSBF_SHADOW_FREE)) ||
+      assign ctrl_bad[b] = (sw_ready[b] && (state != `LSBF_SHADOW_FREE || gen_hold[b])) ||
           (sw_discard[b] && ((state != `LSBF_SHADOW_READY) || swap_queued[b]));
     end
   endgenerate
@@ -97,7 +100,7 @@ module lsbf_beam_state #(
         guard_count_next = guard_count_reg;
         case (state_reg)
           `LSBF_SHADOW_FREE: begin
-            if ((sw_ctrl_we && sw_ready[b]) || gen_ready[b]) begin
+            if ((sw_ctrl_we && sw_ready[b] && !gen_hold[b]) || gen_ready[b]) begin
               state_next = `LSBF_SHADOW_READY;
             end
           end

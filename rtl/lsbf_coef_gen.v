@@ -37,6 +37,7 @@ module lsbf_coef_gen #(
     output wire [                     `LSBF_TXG_W-1:0] gen_txg_data,
     output wire [                          N_BEAM-1:0] gen_ready,
     output wire [                          N_BEAM-1:0] gen_busy,
+    output wire [                          N_BEAM-1:0] gen_claim,
     output wire                                        ev_weights_ready,
     output wire [`LSBF_LTAP_W*N_BEAM*N_ELEM*N_TAP-1:0] lag_taps
 );
@@ -118,18 +119,12 @@ module lsbf_coef_gen #(
   genvar entry;
   integer i;
 
-  // Decode the free shadows, padded to four beams for indexing
+  // Decode the free shadows
   wire [N_BEAM-1:0] shadow_free;
-  wire [3:0] shadow_free_all;
 
   generate
-    for (b = 0; b < 4; b = b + 1) begin : g_free
-      if (b < N_BEAM) begin : g_beam
-        assign shadow_free[b] = shadow_state[b*SHADOW_W+:SHADOW_W] == `LSBF_SHADOW_FREE;
-        assign shadow_free_all[b] = shadow_free[b];
-      end else begin : g_pad
-        assign shadow_free_all[b] = 1'b0;
-      end
+    for (b = 0; b < N_BEAM; b = b + 1) begin : g_free
+      assign shadow_free[b] = shadow_state[b*SHADOW_W+:SHADOW_W] == `LSBF_SHADOW_FREE;
     end
   endgenerate
 
@@ -144,7 +139,8 @@ module lsbf_coef_gen #(
   wire running = state_reg != S_IDLE;
   wire [N_BEAM-1:0] run_onehot;
   wire sol_hit_run = sol_valid && running && sol_beam == run_beam_reg;
-  wire abort = running && (!shadow_free_all[run_beam_reg] || sol_hit_run);
+  // A held shadow stays free, so only a new result of the running beam aborts
+  wire abort = sol_hit_run;
   wire flush = ctl_rst || abort;
 
   // Requests, captured results and held training state
@@ -213,6 +209,7 @@ module lsbf_coef_gen #(
       .start_held_v      (start_held_v),
       .start_held_carrier(start_held_carrier),
       .start_held_rot    (start_held_rot),
+      .claim             (gen_claim),
       .run_weights       (run_weights),
       .run_theta         (run_theta),
       .run_phi           (run_phi)

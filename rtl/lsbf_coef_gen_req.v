@@ -35,6 +35,7 @@ module lsbf_coef_gen_req #(
     output wire [                    `LSBF_DIR_W-1:0] start_held_v,
     output wire [                `LSBF_CARRIER_W-1:0] start_held_carrier,
     output wire [           `LSBF_CORDIC_ANGLE_W-1:0] start_held_rot,
+    output wire [                         N_BEAM-1:0] claim,
     output wire [       `LSBF_MANT_CPLX_W*N_ELEM-1:0] run_weights,
     output wire [           `LSBF_CORDIC_ANGLE_W-1:0] run_theta,
     output wire [                    `LSBF_PHI_W-1:0] run_phi
@@ -110,6 +111,7 @@ module lsbf_coef_gen_req #(
       wire run_here = !idle && run_beam == b;
 
       reg pend_train_reg;
+      reg aborted_reg;
       reg pend_resteer_reg;
       reg cap_fallback_reg;
       reg trained_reg;
@@ -125,6 +127,7 @@ module lsbf_coef_gen_req #(
       always @(posedge clk) begin
         if (!rst_n || ctl_rst) begin
           pend_train_reg <= 1'b0;
+          aborted_reg <= 1'b0;
           pend_resteer_reg <= 1'b0;
           cap_fallback_reg <= 1'b0;
           trained_reg <= 1'b0;
@@ -140,6 +143,13 @@ module lsbf_coef_gen_req #(
             cap_fallback_reg <= sol_fallback;
           end else if (finish_here && run_train) begin
             pend_train_reg <= 1'b0;
+          end
+
+          // Keep claiming the shadow of a run aborted by a result until it restarts
+          if (sol_here && run_here) begin
+            aborted_reg <= 1'b1;
+          end else if (start_here) begin
+            aborted_reg <= 1'b0;
           end
 
           // Take a re-steer only for a free beam with nothing else to do
@@ -176,6 +186,7 @@ module lsbf_coef_gen_req #(
       end
 
       assign pend_train[b] = pend_train_reg;
+      assign claim[b] = start_here || aborted_reg;
       assign pend_resteer[b] = pend_resteer_reg;
       assign cap_fallback[b] = cap_fallback_reg;
       assign trained[b] = trained_reg;

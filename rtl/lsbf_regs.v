@@ -68,7 +68,7 @@ module lsbf_regs #(
     output wire [                          1:0] shift_wr_tx_strb,
     output wire [              `LSBF_TXG_W-1:0] shift_wr_txg_data,
     input  wire [     2*`LSBF_TXG_W*N_BEAM-1:0] txg_regs,
-    input  wire [                   N_BEAM-1:0] gen_busy,
+    input  wire [                   N_BEAM-1:0] gen_hold,
     output wire                                 coef_rd_en,
     output wire                                 coef_rd_bank,
     output wire [         `LSBF_BEAM_IDX_W-1:0] coef_rd_beam,
@@ -284,7 +284,7 @@ module lsbf_regs #(
       .shift_wr_txg_data(shift_wr_txg_data),
       .shift_regs       (shift_regs),
       .txg_regs         (txg_regs),
-      .gen_busy         (gen_busy),
+      .gen_hold         (gen_hold),
       .master_sel       (master_sel),
       .shadow_state     (shadow_state)
   );
@@ -326,7 +326,7 @@ module lsbf_regs #(
       .err         (coef_err),
       .master_sel  (master_sel),
       .shadow_state(shadow_state),
-      .gen_busy    (gen_busy),
+      .gen_hold    (gen_hold),
       .coef_wr_en  (coef_wr_en),
       .coef_wr_bank(coef_wr_bank),
       .coef_wr_beam(coef_wr_beam),

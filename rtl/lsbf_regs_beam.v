@@ -34,7 +34,7 @@ module lsbf_regs_beam #(
     output wire [              `LSBF_TXG_W-1:0] shift_wr_txg_data,
     input  wire [   2*`LSBF_SHIFT_W*N_BEAM-1:0] shift_regs,
     input  wire [     2*`LSBF_TXG_W*N_BEAM-1:0] txg_regs,
-    input  wire [                   N_BEAM-1:0] gen_busy,
+    input  wire [                   N_BEAM-1:0] gen_hold,
     input  wire [                   N_BEAM-1:0] master_sel,
     input  wire [    `LSBF_SHADOW_W*N_BEAM-1:0] shadow_state
 );
@@ -65,7 +65,7 @@ module lsbf_regs_beam #(
   reg     [              HW-1:0] sel_shift1;
   reg     [              GW-1:0] sel_txg0;
   reg     [              GW-1:0] sel_txg1;
-  reg                            sel_busy;
+  reg                            sel_hold;
   reg     [              CW-1:0] sel_sat;
   reg                            sel_master;
   reg     [  `LSBF_SHADOW_W-1:0] sel_state;
@@ -80,7 +80,7 @@ module lsbf_regs_beam #(
     sel_shift1 = {HW{1'b0}};
     sel_txg0   = {GW{1'b0}};
     sel_txg1   = {GW{1'b0}};
-    sel_busy   = 1'b0;
+    sel_hold   = 1'b0;
     sel_sat    = {CW{1'b0}};
     sel_master = 1'b0;
     sel_state  = `LSBF_SHADOW_FREE;
@@ -94,7 +94,7 @@ module lsbf_regs_beam #(
         sel_shift1 = sel_shift1 | shift_regs[(2*b+1)*HW+:HW];
         sel_txg0 = txg_regs[2*b*GW+:GW];
         sel_txg1 = txg_regs[(2*b+1)*GW+:GW];
-        sel_busy = gen_busy[b];
+        sel_hold = gen_hold[b];
         sel_sat = sel_sat | out_sat_cnt[b*CW+:CW];
         sel_master = master_sel[b];
         sel_state = shadow_state[b*`LSBF_SHADOW_W+:`LSBF_SHADOW_W];
@@ -136,7 +136,7 @@ module lsbf_regs_beam #(
   // Allow shift writes only to the inactive bank of a free shadow
   wire shift_write = we && (offset == `LSBF_BREG_SHIFT0 || offset == `LSBF_BREG_SHIFT1);
   wire shift_bank = offset == `LSBF_BREG_SHIFT1;
-  wire shadow_open = shift_bank != sel_master && sel_state == `LSBF_SHADOW_FREE && !sel_busy;
+  wire shadow_open = shift_bank != sel_master && sel_state == `LSBF_SHADOW_FREE && !sel_hold;
   wire in_build = BEAM_ONES[index];
   wire ok = mapped && in_build && !(shift_write && !shadow_open);
 

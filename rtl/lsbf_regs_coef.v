@@ -17,7 +17,7 @@ module lsbf_regs_coef #(
     output wire                             err,
     input  wire [               N_BEAM-1:0] master_sel,
     input  wire [`LSBF_SHADOW_W*N_BEAM-1:0] shadow_state,
-    input  wire [               N_BEAM-1:0] gen_busy,
+    input  wire [               N_BEAM-1:0] gen_hold,
     output wire                             coef_wr_en,
     output wire                             coef_wr_bank,
     output wire [     `LSBF_BEAM_IDX_W-1:0] coef_wr_beam,
@@ -53,18 +53,18 @@ module lsbf_regs_coef #(
   // Look up the addressed beam's bank state
   reg                            master;
   reg     [  `LSBF_SHADOW_W-1:0] state;
-  reg                            busy;
+  reg                            held;
   integer                        b;
 
   always @* begin
     master = 1'b0;
     state  = `LSBF_SHADOW_FREE;
-    busy   = 1'b0;
+    held   = 1'b0;
     for (b = 0; b < N_BEAM; b = b + 1) begin
       if (beam == b[`LSBF_BEAM_IDX_W-1:0]) begin
         master = master_sel[b];
         state  = shadow_state[b*`LSBF_SHADOW_W+:`LSBF_SHADOW_W];
-        busy   = gen_busy[b];
+        held   = gen_hold[b];
       end
     end
   end
@@ -72,7 +72,7 @@ module lsbf_regs_coef #(
   // Check the index, and for writes the shadow
 
   wire in_build = BEAM_ONES[beam] && ELEM_ONES[elem] && TAP_ONES[tap];
-  wire shadow_open = bank != master && state == `LSBF_SHADOW_FREE && !busy;
+  wire shadow_open = bank != master && state == `LSBF_SHADOW_FREE && !held;
   wire ok = in_build && (!we || shadow_open);
 
   assign err          = !ok;

@@ -290,6 +290,8 @@ module lsbf_top #(
   wire [`LSBF_TXG_W-1:0] gen_txg_data;
   wire [N_BEAM-1:0] gen_ready;
   wire [N_BEAM-1:0] gen_busy;
+  wire [N_BEAM-1:0] gen_claim;
+  wire [N_BEAM-1:0] gen_hold;
   wire ev_weights_ready;
   wire [`LSBF_LTAP_W*N_BEAM*N_ELEM*N_TAP-1:0] lag_taps;
   wire [`LSBF_DIR_W*N_BEAM-1:0] gen_dir_u;
@@ -403,6 +405,9 @@ module lsbf_top #(
           cfg_carrier[pick*CW+:CW];
     end
   endgenerate
+
+  // Hold a shadow for the generator from the start of a run to its ready mark
+  assign gen_hold = gen_busy | gen_claim;
 
   // Gather interrupt events
   assign hw_events = {
@@ -548,7 +553,7 @@ module lsbf_top #(
       .shift_wr_tx_strb (shift_wr_tx_strb),
       .shift_wr_txg_data(shift_wr_txg_data),
       .txg_regs         (txg_regs),
-      .gen_busy         (gen_busy),
+      .gen_hold         (gen_hold),
       .coef_rd_en       (coef_rd_en),
       .coef_rd_bank     (coef_rd_bank),
       .coef_rd_beam     (coef_rd_beam),
@@ -702,6 +707,7 @@ module lsbf_top #(
       .sw_discard    (sw_discard),
       .sw_ctrl_err   (sw_ctrl_err),
       .gen_ready     (gen_ready),
+      .gen_hold      (gen_hold),
       .ho_discard    (ho_discard),
       .swap_queued   (swap_queued),
       .swap_cancel   (swap_cancel),
@@ -1014,6 +1020,7 @@ module lsbf_top #(
       .gen_txg_data    (gen_txg_data),
       .gen_ready       (gen_ready),
       .gen_busy        (gen_busy),
+      .gen_claim       (gen_claim),
       .ev_weights_ready(ev_weights_ready),
       .lag_taps        (lag_taps)
   );

@@ -23,6 +23,7 @@ module lsbf_seq_formal #(
     input logic [       3:0] sw_ready,
     input logic [       3:0] sw_discard,
     input logic [N_BEAM-1:0] gen_ready,
+    input logic [N_BEAM-1:0] gen_hold,
     input logic [N_BEAM-1:0] ho_discard
 );
 
@@ -151,6 +152,7 @@ module lsbf_seq_formal #(
       .sw_discard    (sw_discard),
       .sw_ctrl_err   (sw_ctrl_err),
       .gen_ready     (gen_ready),
+      .gen_hold      (gen_hold),
       .ho_discard    (ho_discard),
       .swap_queued   (swap_queued),
       .swap_cancel   (swap_cancel),

@@ -45,6 +45,7 @@ module tb_coef_gen;
   logic [`LSBF_TXG_W-1:0] gen_txg_data;
   logic [N_BEAM-1:0] gen_ready;
   logic [N_BEAM-1:0] gen_busy;
+  logic [N_BEAM-1:0] gen_claim;
   logic ev_weights_ready;
   logic [`LSBF_LTAP_W*N_BEAM*N_ELEM*N_TAP-1:0] lag_taps;
 
@@ -83,6 +84,7 @@ module tb_coef_gen;
       .gen_txg_data    (gen_txg_data),
       .gen_ready       (gen_ready),
       .gen_busy        (gen_busy),
+      .gen_claim       (gen_claim),
       .ev_weights_ready(ev_weights_ready),
       .lag_taps        (lag_taps)
   );
@@ -117,10 +119,39 @@ module tb_coef_gen;
     $fdisplay(log_fd, "DISCARD %0d %0d", cycle, b);
   endtask
 
-  task automatic mark_ready(input int b);
+  // Step to the next falling edge and let the bench's own changes settle
+  task automatic next_cycle();
     @(negedge clk);
-    shadow[b] = READY;
-    $fdisplay(log_fd, "MARK %0d %0d", cycle, b);
+    #0.1;
+  endtask
+
+  // Judge a ready mark in this cycle as the beam state does
+  // The mark does not apply while the generator holds the shadow. Call it
+  // after the signals of the cycle have settled.
+  task automatic try_mark(input int b, output bit applied);
+    applied = !gen_busy[b] && !gen_claim[b] && shadow[b] == FREE;
+    if (applied) begin
+      shadow[b] = READY;
+      $fdisplay(log_fd, "MARK %0d %0d", cycle, b);
+    end else begin
+      $fdisplay(log_fd, "MARK %0d %0d refused", cycle, b);
+    end
+  endtask
+
+  task automatic mark_ready(input int b);
+    bit applied;
+    next_cycle();
+    try_mark(b, applied);
+  endtask
+
+  // Mark a held shadow, which must stay free
+  task automatic mark_held(input int b, input string when);
+    bit applied;
+    try_mark(b, applied);
+    if (applied) begin
+      $error("ready mark applied %s", when);
+      errors++;
+    end
   endtask
 
   // Check the write port and log everything the checker needs
@@ -439,21 +470,42 @@ module tb_coef_gen;
   endtask
 
   task automatic test_abort();
-    $display("gen_abort: the shadow is marked ready during a run");
+    int count;
+    $display("gen_abort: ready marks of a held shadow are refused and the run goes on");
     random_dir(0, 1'b0);
     send_result(0, 1'b0, 0, 0);
-    while (!gen_wr_en) @(posedge clk);
-    repeat (5) @(posedge clk);
-    mark_ready(0);
-    repeat (500) @(posedge clk);
+
+    // Mark in the start cycle, during the writes and in the ready-marking cycle
+    #0.1;
+    while (!gen_claim[0]) next_cycle();
     if (gen_busy[0]) begin
-      $error("run continued on a shadow that is not free");
+      $error("claim rises after the run's first cycle");
       errors++;
     end
-    discard(0);
-    wait_ready(0, 5000);
+    mark_held(0, "in the start cycle");
+    while (!gen_wr_en) next_cycle();
+    mark_held(0, "during the writes");
+    while (!gen_ready[0]) next_cycle();
+    mark_held(0, "in the ready-marking cycle");
     wait_idle(20000);
     $fdisplay(log_fd, "EXPECT runs 0 1");
+    free_all();
+
+    // Abort a run with a new result and mark in the gap before the restart
+    send_result(0, 1'b0, 0, 0);
+    while (!gen_wr_en) next_cycle();
+    send_result(0, 1'b0, 0, 0);
+    #0.1;
+    count = 0;
+    while (!(gen_claim[0] && !gen_busy[0]) && count < 10) begin
+      if (!gen_busy[0]) mark_held(0, "before the restart");
+      next_cycle();
+      count++;
+    end
+    mark_held(0, "in the restart's start cycle");
+    wait_ready(0, 5000);
+    wait_idle(20000);
+    $fdisplay(log_fd, "EXPECT runs 0 2");
     free_all();
   endtask
 

@@ -18,6 +18,7 @@ module lsbf_beam_state_sva #(
     input logic [                      3:0] sw_discard,
     input logic                             sw_ctrl_err,
     input logic [               N_BEAM-1:0] gen_ready,
+    input logic [               N_BEAM-1:0] gen_hold,
     input logic [               N_BEAM-1:0] ho_discard,
     input logic [               N_BEAM-1:0] swap_queued,
     input logic [               N_BEAM-1:0] swap_cancel,
@@ -92,10 +93,10 @@ module lsbf_beam_state_sva #(
   generate
     for (genvar b = 0; b < N_BEAM; b++) begin : g_beam
       assign state[b] = shadow_state[b*SHADOW_W+:SHADOW_W];
-      assign to_ready[b] = gen_ready[b] || (sw_ctrl_we && sw_ready[b]);
+      assign to_ready[b] = gen_ready[b] || (sw_ctrl_we && sw_ready[b] && !gen_hold[b]);
       assign to_free[b] = ho_discard[b] || (sw_ctrl_we && sw_discard[b]) || ctl_rst_start;
       assign swapped[b] = (state[b] == QUEUED) && apply_swap[b];
-      assign ctrl_bad[b] = (sw_ready[b] && state[b] != FREE) ||
+      assign ctrl_bad[b] = (sw_ready[b] && (state[b] != FREE || gen_hold[b])) ||
           (sw_discard[b] && (state[b] != READY || swap_queued[b]));
 
       // Allow only the transitions of the shadow table
@@ -174,6 +175,17 @@ module lsbf_beam_state_sva #(
       assert property (@(posedge clk) disable iff (!rst_n)
           sw_ctrl_we && sw_ready[b] && state[b] != FREE |-> sw_ctrl_err);
 
+      // Never let software mark ready a shadow that the generator holds
+      a_err_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sw_ctrl_we && sw_ready[b] && gen_hold[b] |-> sw_ctrl_err);
+
+      a_held_ready_by_generator :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          state[b] == FREE && gen_hold[b] |=> state[b] == FREE || $past(
+          gen_ready[b]
+      ));
+
       a_err_discard :
       assert property (@(posedge clk) disable iff (!rst_n)
           sw_ctrl_we && sw_discard[b] && (state[b] != READY || swap_queued[b]) |-> sw_ctrl_err);
@@ -213,7 +225,7 @@ module lsbf_beam_state_sva #(
       always_ff @(posedge clk) begin
         state_q    <= state;
         master_q   <= master_sel[b];
-        to_ready_q <= gen_ready[b] || (sw_ctrl_we && sw_ready[b]);
+        to_ready_q <= gen_ready[b] || (sw_ctrl_we && sw_ready[b] && !gen_hold[b]);
         to_free_q  <= ho_discard[b] || (sw_ctrl_we && sw_discard[b]) || ctl_rst_start;
         queued_q   <= swap_queued[b];
         apply_q    <= apply_swap[b];
@@ -262,6 +274,7 @@ bind lsbf_beam_state lsbf_beam_state_sva #(
     .sw_discard    (sw_discard),
     .sw_ctrl_err   (sw_ctrl_err),
     .gen_ready     (gen_ready),
+    .gen_hold      (gen_hold),
     .ho_discard    (ho_discard),
     .swap_queued   (swap_queued),
     .swap_cancel   (swap_cancel),

@@ -18,6 +18,7 @@ module lsbf_coef_gen_sva #(
     input logic                             gen_shift_wr_en,
     input logic [               N_BEAM-1:0] gen_ready,
     input logic [               N_BEAM-1:0] gen_busy,
+    input logic [               N_BEAM-1:0] gen_claim,
     input logic                             ev_weights_ready,
     input logic                             abort,
     input logic                             peak_at_prod,
@@ -89,10 +90,13 @@ module lsbf_coef_gen_sva #(
   a_event :
   assert property (@(posedge clk) disable iff (!rst_n) ev_weights_ready == (gen_ready != '0));
 
-  // Leave a beam whose shadow is taken away
-  for (genvar b = 0; b < N_BEAM; b++) begin : g_leave
-    a_busy_leaves :
-    assert property (@(posedge clk) disable iff (!rst_n) gen_busy[b] && !free[b] |=> !gen_busy[b]);
+  // Hold only free shadows, from the start cycle of a run on
+  for (genvar b = 0; b < N_BEAM; b++) begin : g_hold
+    a_hold_free :
+    assert property (@(posedge clk) disable iff (!rst_n) gen_busy[b] || gen_claim[b] |-> free[b]);
+
+    a_start_claimed :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(gen_busy[b]) |-> $past(gen_claim[b]));
   end
 
   // Stop at once on a control-plane reset
@@ -129,6 +133,7 @@ bind lsbf_coef_gen lsbf_coef_gen_sva #(
     .gen_shift_wr_en (gen_shift_wr_en),
     .gen_ready       (gen_ready),
     .gen_busy        (gen_busy),
+    .gen_claim       (gen_claim),
     .ev_weights_ready(ev_weights_ready),
     .abort           (abort),
     .peak_at_prod    (peak_at_prod),
