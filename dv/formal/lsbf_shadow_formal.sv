@@ -58,6 +58,8 @@ module lsbf_shadow_formal #(
   logic [`LSBF_SHADOW_W*N_BEAM-1:0] shadow_state;
   logic [N_BEAM-1:0] gen_ready;
   logic [N_BEAM-1:0] gen_busy;
+  logic [N_BEAM-1:0] gen_claim;
+  logic [N_BEAM-1:0] gen_hold;
   logic gen_wr_en;
   logic gen_shift_wr_en;
   logic [1:0] gen_wr_beam;
@@ -96,6 +98,9 @@ module lsbf_shadow_formal #(
     end
   end
 
+  // Hold a shadow for the generator from the start of a run to its ready mark, as the top does
+  assign gen_hold = gen_busy | gen_claim;
+
   lsbf_beam_state #(
       .N_BEAM(N_BEAM)
   ) u_beam_state (
@@ -107,6 +112,7 @@ module lsbf_shadow_formal #(
       .sw_discard    (sw_discard),
       .sw_ctrl_err   (sw_ctrl_err),
       .gen_ready     (gen_ready),
+      .gen_hold      (gen_hold),
       .ho_discard    (ho_discard),
       .swap_queued   (swap_queued),
       .swap_cancel   (swap_cancel),
@@ -154,6 +160,7 @@ module lsbf_shadow_formal #(
       .gen_txg_data    (),
       .gen_ready       (gen_ready),
       .gen_busy        (gen_busy),
+      .gen_claim       (gen_claim),
       .ev_weights_ready(),
       .lag_taps        ()
   );
@@ -173,7 +180,7 @@ module lsbf_shadow_formal #(
       .err         (),
       .master_sel  (master_sel),
       .shadow_state(shadow_state),
-      .gen_busy    (gen_busy),
+      .gen_hold    (gen_hold),
       .coef_wr_en  (coef_wr_en),
       .coef_wr_bank(coef_wr_bank),
       .coef_wr_beam(coef_wr_beam),
@@ -218,7 +225,7 @@ module lsbf_shadow_formal #(
       .shift_wr_txg_data(),
       .shift_regs       ('0),
       .txg_regs         ('0),
-      .gen_busy         (gen_busy),
+      .gen_hold         (gen_hold),
       .master_sel       (master_sel),
       .shadow_state     (shadow_state)
   );
@@ -234,11 +241,15 @@ module lsbf_shadow_formal #(
       .shift_wr_en    (shift_wr_en),
       .shift_wr_bank  (shift_wr_bank),
       .shift_wr_beam  (shift_wr_beam),
+      .sw_ctrl_we     (sw_ctrl_we),
+      .sw_ready       (sw_ready),
+      .sw_ctrl_err    (sw_ctrl_err),
       .gen_wr_en      (gen_wr_en),
       .gen_shift_wr_en(gen_shift_wr_en),
       .gen_wr_beam    (gen_wr_beam),
       .gen_ready      (gen_ready),
       .gen_busy       (gen_busy),
+      .gen_hold       (gen_hold),
       .master_sel     (master_sel),
       .shadow_state   (shadow_state)
   );

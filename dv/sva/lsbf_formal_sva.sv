@@ -317,8 +317,8 @@ module lsbf_timebase_load_sva (
 
 endmodule
 
-// Each shadow bank is written by one owner at a time: software or the generator while
-// it is free, nobody once it is ready, queued or in its guard
+// Each shadow bank is written by one owner at a time: software while it is free and not
+// held, the generator while it holds it, and nobody once it is ready, queued or in its guard
 module lsbf_shadow_owner_sva #(
     parameter N_BEAM = 4
 ) (
@@ -330,11 +330,15 @@ module lsbf_shadow_owner_sva #(
     input logic                             shift_wr_en,
     input logic                             shift_wr_bank,
     input logic [                      1:0] shift_wr_beam,
+    input logic                             sw_ctrl_we,
+    input logic [                      3:0] sw_ready,
+    input logic                             sw_ctrl_err,
     input logic                             gen_wr_en,
     input logic                             gen_shift_wr_en,
     input logic [                      1:0] gen_wr_beam,
     input logic [               N_BEAM-1:0] gen_ready,
     input logic [               N_BEAM-1:0] gen_busy,
+    input logic [               N_BEAM-1:0] gen_hold,
     input logic [               N_BEAM-1:0] master_sel,
     input logic [`LSBF_SHADOW_W*N_BEAM-1:0] shadow_state
 );
@@ -345,18 +349,28 @@ module lsbf_shadow_owner_sva #(
   logic [N_BEAM-1:0] sw_coef_ok;
   logic [N_BEAM-1:0] sw_shift_ok;
   logic [N_BEAM-1:0] gen_ok;
+  logic [N_BEAM-1:0] held_ready;
+  logic [N_BEAM-1:0] held_free_q;
+  logic [N_BEAM-1:0] gen_ready_q;
 
-  // Judge each beam's writers against its shadow state
+  // Judge each beam's writers against its shadow state and the generator's hold
   always_comb begin
     for (int b = 0; b < N_BEAM; b++) begin
       shadow_free[b] = shadow_state[b*SHADOW_W+:SHADOW_W] == `LSBF_SHADOW_FREE;
       sw_coef_ok[b] = !(coef_wr_en && coef_wr_beam == 2'(b)) ||
-          (coef_wr_bank != master_sel[b] && shadow_free[b] && !gen_busy[b]);
+          (coef_wr_bank != master_sel[b] && shadow_free[b] && !gen_hold[b]);
       sw_shift_ok[b] = !(shift_wr_en && shift_wr_beam == 2'(b)) ||
-          (shift_wr_bank != master_sel[b] && shadow_free[b] && !gen_busy[b]);
+          (shift_wr_bank != master_sel[b] && shadow_free[b] && !gen_hold[b]);
       gen_ok[b] = !((gen_wr_en || gen_shift_wr_en) && gen_wr_beam == 2'(b)) ||
           (shadow_free[b] && gen_busy[b]);
+      held_ready[b] = sw_ctrl_we && sw_ready[b] && gen_hold[b];
     end
+  end
+
+  // Keep the cycle before for the ready marks refused during a hold
+  always_ff @(posedge clk) begin
+    held_free_q <= {N_BEAM{rst_n}} & gen_hold & shadow_free;
+    gen_ready_q <= gen_ready;
   end
 
 `ifdef FORMAL
@@ -367,6 +381,9 @@ module lsbf_shadow_owner_sva #(
       f_gen_owner : assert (&gen_ok);
       f_gen_ready_free : assert ((gen_ready & ~(shadow_free & gen_busy)) == '0);
       f_gen_one_beam : assert ((gen_busy & (gen_busy - 1'b1)) == '0);
+      f_hold_free : assert ((gen_hold & ~shadow_free) == '0);
+      f_held_ready_refused : assert (held_ready == '0 || sw_ctrl_err);
+      f_held_stays_free : assert ((held_free_q & ~gen_ready_q & ~shadow_free) == '0);
     end
   end
 `else
@@ -384,6 +401,15 @@ module lsbf_shadow_owner_sva #(
 
   a_gen_one_beam :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gen_busy));
+
+  a_hold_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (gen_hold & ~shadow_free) == '0);
+
+  a_held_ready_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) held_ready != '0 |-> sw_ctrl_err);
+
+  a_held_stays_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (held_free_q & ~gen_ready_q & ~shadow_free) == '0);
 `endif
 
 endmodule
@@ -717,11 +743,15 @@ bind lsbf_top lsbf_shadow_owner_sva #(
     .shift_wr_en    (shift_wr_en),
     .shift_wr_bank  (shift_wr_bank),
     .shift_wr_beam  (shift_wr_beam),
+    .sw_ctrl_we     (sw_ctrl_we),
+    .sw_ready       (sw_ready),
+    .sw_ctrl_err    (sw_ctrl_err),
     .gen_wr_en      (gen_wr_en),
     .gen_shift_wr_en(gen_shift_wr_en),
     .gen_wr_beam    (gen_wr_beam),
     .gen_ready      (gen_ready),
     .gen_busy       (gen_busy),
+    .gen_hold       (gen_hold),
     .master_sel     (master_sel),
     .shadow_state   (shadow_state)
 );
