@@ -308,9 +308,11 @@ concurrent assertions, bound into the design, that run in every simulation.
        beam state
      - 4 elements, 2 beams, 1 tap, 4 CORDIC iterations
      - software writes coefficients and shifts only to the inactive bank of
-       a free shadow that the generator is not running on; the generator
-       writes and marks ready only a free shadow of the beam it runs; it
-       runs one beam at a time
+       a free shadow that the generator does not hold; software's ready
+       mark is refused while the generator holds the shadow, and a held
+       shadow stays free until the generator's own ready mark; the generator
+       writes and marks ready only a free shadow of the beam it runs, one
+       beam at a time
      - ABC ``pdr``
    * - ``lsbf_beam_out``: receive beam output
      - 4 beams, 16-bit timestamps
