@@ -422,7 +422,7 @@ def sim_arguments(parser):
 
 def proof_arguments(parser):
     parser.add_argument("--proof-jobs", type=int, default=1, help="jobs of each equivalence proof")
-    parser.add_argument("--limit", type=int, default=900, help="wall-clock limit of each proof in seconds")
+    parser.add_argument("--limit", type=int, default=1800, help="wall-clock limit of each proof in seconds")
 
 
 def main():
