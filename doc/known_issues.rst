@@ -260,6 +260,15 @@ Weaknesses
        the Verilator lint of the largest build ended last. The
        top-level tests take about half of the work and the fault recheck
        about a third.
+
+       ``make formal`` and ``make mutants`` were timed on three job slots
+       while other work kept the load average of the eight cores between 40
+       and 75. ``make formal`` took 126 s (104 s of CPU time, the sequencer
+       job last), so eight idle cores should need about one minute.
+       ``make mutants`` took 1,322 s (31 CPU minutes). Its longest case, the
+       equivalence proof of ``m36``, took 810 s there but needs only about
+       100 s of CPU time, so eight idle cores should need about five
+       minutes.
    * - Synthesis timing
      - The full default build was synthesized once, before the timing
        fixes (``make synth``): 2.9 million cells, the layout estimate met
