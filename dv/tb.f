@@ -1,5 +1,6 @@
 +incdir+dv/tb
 dv/tb/lsbf_tb_log.sv
+dv/tb/lsbf_tb_auto_mon.sv
 dv/tb/lsbf_axil_master.sv
 dv/tb/lsbf_array_model.sv
 dv/tb/lsbf_beam_sink.sv

@@ -10,6 +10,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import adapt_model  # noqa: E402
+import auto_model  # noqa: E402
 import lsbf_model as model  # noqa: E402
 import nav_model  # noqa: E402
 import tx_model  # noqa: E402
@@ -361,6 +362,7 @@ def check(folder):
         print("check: comparing transmit samples")
         tx_model.compare(log, log.tx, prediction, prediction.tx_paths, tally)
     nav_model.compare(prediction, tally, log)
+    auto_model.compare(prediction, tally)
     run_measures(log, tally, tag_index)
     adapt_model.check_log(log, prediction, tally, folder)
 

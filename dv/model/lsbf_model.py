@@ -6,6 +6,7 @@ import os
 import numpy as np
 
 import adapt_model
+import auto_model
 import nav_model
 
 # Fixed timing
@@ -889,6 +890,10 @@ def read_log(folder):
     if np.any(late):
         raise LogError("%s: output sample at or after SAMPLES_UNTIL" % os.path.join(
             folder, "out.txt"))
+    try:
+        log.auto = auto_model.AutoLog.read(folder, params.n_beam)
+    except (auto_model.AutoLogError, OSError) as error:
+        raise LogError(str(error))
     if values.get("LOG_TX") == "1":
         import tx_model
         log.tx = tx_model.read_tx_log(folder, params)
@@ -1037,6 +1042,11 @@ class ControlModel:
         self.deferred = []
         self.pending = {}
 
+        # Automatic mode from the monitors' logs, attached before run
+        self.auto = None
+        self.boundary_ts = set()
+        self.cancel_cycles = []
+
         # Events of this epoch by cycle
         self.writes_at = {}
         self.reads_at = {}
@@ -1132,14 +1142,14 @@ class ControlModel:
             _, bank, beam = where[:3]
             if bank == self.master[beam] or self.shadow[beam] != FREE:
                 return SLVERR
-            return OKAY
+            return self.generator_judge(event, beam)
         name = where[1]
         if name in ("SHIFT0", "SHIFT1"):
             beam = where[2]
             bank = 0 if name == "SHIFT0" else 1
             if bank == self.master[beam] or self.shadow[beam] != FREE:
                 return SLVERR
-            return OKAY
+            return self.generator_judge(event, beam)
         if name == "SKEW":
             value = merge(self.skew[where[2]], event.data, event.strb, 0xF)
             return SLVERR if value > SKEW_MAX else OKAY
@@ -1154,6 +1164,15 @@ class ControlModel:
         if name == "CMD_PUSH":
             return self.push_resp.get(event.cycle, OKAY)
         return OKAY
+
+    def generator_judge(self, event, beam):
+        """Refuse a shadow write while the generator writes that beam, open at its edges."""
+        if self.auto is None or not self.nav.auto(event.cycle):
+            return OKAY
+        busy = [self.auto.log.busy_at(c) >> beam & 1 for c in range(event.cycle - 2, event.cycle + 1)]
+        if all(busy):
+            return SLVERR
+        return OKAY if not any(busy) else None
 
     def apply_write(self, event, resp, cycle):
         where = self.decode(event.addr)
@@ -1297,14 +1316,16 @@ class ControlModel:
             return
         if where[0] == "coef":
             _, bank, beam, elem, tap, part = where
-            if self.adapt.learn_coef(self, event, where, cycle):
+            if not self.generator_logged(cycle) and self.adapt.learn_coef(self, event, where,
+                                                                          cycle):
                 self.reads.append(ReadPrediction(event, OKAY, 0, 0, note="generated"))
                 return
             value = int(self.coef[bank, beam, elem, tap, part])
             self.reads.append(ReadPrediction(event, OKAY, value))
             return
         kind, name, index = (where + (None,))[:3]
-        if self.adapt.learn_register(self, event, name, index, cycle):
+        if not self.generator_logged(cycle) and self.adapt.learn_register(self, event, name,
+                                                                           index, cycle):
             self.reads.append(ReadPrediction(event, OKAY, 0, 0, note="generated"))
             return
         value = self.register_value(kind, name, index, cycle)
@@ -1316,6 +1337,10 @@ class ControlModel:
             return
         value, mask = value if isinstance(value, tuple) else (value, 0xFFFFFFFF)
         self.reads.append(ReadPrediction(event, OKAY, value, mask, note=name))
+
+    def generator_logged(self, cycle):
+        """Whether the generator's writes come from its log instead of read-back."""
+        return self.auto is not None and self.nav.auto(cycle)
 
     def register_value(self, kind, name, index, cycle):
         params = self.params
@@ -1472,6 +1497,8 @@ class ControlModel:
         self.status_set(self.last_ins_now, cycle, now)
         self.status_set(self.last_ins_t, cycle, cmd.ts)
         refused = reason != REASON_NONE
+        if self.auto is not None:
+            self.auto.check_response(cycle, SRC_SW, reason)
         self.status_set(self.seq_outcome, cycle, int(refused) << 8 | reason << 9)
         if refused:
             self.hw_event(REASON_IRQ[reason], cycle)
@@ -1486,6 +1513,74 @@ class ControlModel:
                 if cmd.arg0 >> beam & 1:
                     self.later(cycle + 1, self._set_shadow(beam, QUEUED))
         return cmd
+
+    def judge_hw(self, take, cycle, count):
+        """Judge a command of the scheduler or tracker taken in this cycle."""
+        source, kind, beam, immediate, ts, arg0, arg1 = take
+        cmd = Command(ts=ts, kind=kind, beam=beam, immediate=bool(immediate), arg0=arg0,
+                      arg1=arg1, source=source)
+        now = int(self.now)
+        reason = self.sequencer.judge(cmd, now, self.shadow, count)
+        self.auto.check_response(cycle, source, reason)
+        self.auto.hw_commands.append((cycle, now, cmd, reason))
+        if reason != REASON_NONE:
+            self.hw_event(REASON_IRQ[reason], cycle)
+            if reason == REASON_LATE:
+                self.status_set(self.late_ts, cycle, cmd.ts)
+                self.status_set(self.late_cmd, cycle, cmd.kind | cmd.beam << 4
+                                | int(cmd.immediate) << 8 | cmd.source << 16)
+            return None
+        self.sequencer.insert(cmd)
+        if cmd.kind == KIND_SWAP:
+            for index in range(self.params.n_beam):
+                if cmd.arg0 >> index & 1:
+                    self.later(cycle + 1, self._set_shadow(index, QUEUED))
+        return cmd
+
+    def generator_events(self, cycle):
+        """Coefficients, shifts and ready marks of the generator, and the scheduler's discards."""
+        auto = self.auto
+        for item in auto.log.gen.get(cycle, []):
+            kind, beam = item[0], item[1]
+            if kind != "R" and beam >= self.params.n_beam:
+                auto.fail(cycle, "generator beam", "< N_BEAM", beam)
+                continue
+            if kind == "R":
+                beam = 0
+            bank = 1 - self.master[beam]
+            if kind in ("C", "S") and self.shadow[beam] != FREE:
+                auto.fail(cycle, "generator write of beam %d" % beam, "free shadow",
+                          "state %d" % self.shadow[beam])
+            if kind == "C":
+                elem, tap, data = item[2:]
+                if elem >= self.params.n_elem or tap >= self.params.n_tap:
+                    auto.fail(cycle, "generator write", "element and tap in the build", (elem, tap))
+                    continue
+                self.coef[bank, beam, elem, tap, 0] = data & COEF_MASK
+                self.coef[bank, beam, elem, tap, 1] = data >> 18 & COEF_MASK
+            elif kind == "S":
+                shift, txg = item[2:]
+                self.shift[beam][bank] = (shift & RX_SHIFT_MASK | (txg & 0x1F) << 8
+                                          | (txg >> 5 & 0xFF) << 16)
+            else:
+                for index in range(self.params.n_beam):
+                    if not item[1] >> index & 1:
+                        continue
+                    if self.shadow[index] != FREE:
+                        auto.fail(cycle, "generator ready mark of beam %d" % index, "free shadow",
+                                  "state %d" % self.shadow[index])
+                    self.later(cycle + 1, self._set_shadow(index, READY, (FREE,)))
+                    auto.gen_marks.append((cycle, index))
+        mask = auto.log.discards.get(cycle, 0)
+        for beam in range(self.params.n_beam):
+            if mask >> beam & 1:
+                if self.shadow[beam] != READY:
+                    auto.fail(cycle, "scheduler discard of beam %d" % beam, "ready shadow",
+                              "state %d" % self.shadow[beam])
+                self.later(cycle + 1, self._set_shadow(beam, FREE, (READY,)))
+
+    def now_at(self, cycle):
+        return int(self.now_trace[cycle - self.start])
 
     def _set_shadow(self, beam, state, only=None):
         def action():
@@ -1533,6 +1628,7 @@ class ControlModel:
         return action
 
     def cancel_queue(self, cycle, keep, to_state):
+        self.cancel_cycles.append(cycle)
         cancelled = self.sequencer.cancel(keep)
         count = len(cancelled)
         self.cancel_total = min(COUNT_MAX, self.cancel_total + count)
@@ -1580,10 +1676,12 @@ class ControlModel:
             self.frame_next_reg.set(cycle + 1, self.load_cycle + 1 + STATUS_SLACK, value)
             return
         if frame:
+            self.boundary_ts.add(now)
             self.frame_next = now + self.frame_len
             self.status_set(self.frame_next_reg, cycle,
                             self.frame_next if self.frame_len else None)
         elif self.frame_len and now == self.frame_next:
+            self.boundary_ts.add(now)
             self.frame_next = now + self.frame_len
             self.status_set(self.frame_next_reg, cycle, self.frame_next)
 
@@ -1622,10 +1720,12 @@ class ControlModel:
             for action in self.pending.pop(cycle, []):
                 action()
 
-            # Write effects
+            # Write effects, then the generator's, which win over a register write
             for event, resp in zip(writes, decisions):
                 self.write_resp[id(event)] = resp
                 self.apply_write(event, resp, cycle)
+            if self.auto is not None and self.nav.auto(cycle):
+                self.generator_events(cycle)
 
             # Reads that sample this cycle
             for event in self.reads_at.get(cycle + READ_LAG, []):
@@ -1640,6 +1740,12 @@ class ControlModel:
                 self.cancel_queue(cycle, None, READY)
             inserted = None
             push = self.pushes.get(cycle)
+            if self.auto is not None:
+                for take in self.auto.takes_at(cycle):
+                    if push is not None:
+                        self.auto.fail(cycle, "software insertion", "alone in its cycle",
+                                       "with source %d" % take[0])
+                    inserted = self.judge_hw(take, cycle, count)
             if push is not None:
                 inserted = self.judge_push(push, cycle, count)
             if not self.applies_blocked(cycle) and not load_now:
@@ -1649,6 +1755,11 @@ class ControlModel:
             queued = len(self.sequencer.queue)
             if queued != self.seq_count.last():
                 self.status_set(self.seq_count, cycle, queued)
+
+        # Future boundaries that a queued handover may name
+        if self.frame_len:
+            for step in range(4):
+                self.boundary_ts.add(self.frame_next + step * self.frame_len)
 
 
 # ---------------------------------------------------------------------------
@@ -1934,6 +2045,7 @@ class Prediction:
         self.unchecked_regions = []
         self.tx_paths = []
         self.nav_regs = []
+        self.auto = []
 
 
 def epochs_of(log):
@@ -1973,8 +2085,14 @@ def predict(log):
     irq_concrete = np.zeros(end + 1, dtype=np.int8)
     for first, last, events in epochs_of(log):
         control = ControlModel(params, first, last, events)
+        auto_log = getattr(log, "auto", None)
+        if auto_log is not None:
+            control.auto = auto_model.AutoState(auto_log, first, last)
         control.run()
         control.nav.advance(control.stop, control)
+        if control.auto is not None:
+            auto_model.finish(control, params)
+            result.auto.append(control.auto)
         result.nav_regs.append(control.nav)
 
         # Samples end at SAMPLES_UNTIL when the bench stopped their logs
@@ -1989,6 +2107,8 @@ def predict(log):
             path = tx_model.TxPath(params, control, datapath, events, log.tx, stop)
             path.run()
             result.tx_paths.append(path)
+        if control.auto is not None and control.nav.auto_from is not None:
+            auto_model.open_irq(control, control.nav.auto_from)
         control.interrupts.run()
         if stop is not None:
             control.interrupts.irq[stop + 1 - control.start:] = -1

@@ -615,10 +615,12 @@ def compare(prediction, tally, log=None, show=20):
             if event.kind == "NAV" and not any(a <= event.cycle <= b for a, b in spans):
                 tally.fail(event.cycle, "s_nav transfer while rst_n is low", "none", "transfer")
     for nav in getattr(prediction, "nav_regs", []):
-        if nav.auto_from is not None:
-            print("check: automatic mode from cycle %d: %d receive outputs, the transmit samples and "
-                  "the beam-state reads after it are left to the bench's checks" % (
-                      nav.auto_from, nav.auto_outputs))
+        if getattr(nav, "auto_unlogged", False):
+            print("check: automatic mode from cycle %d without the command and generator logs: "
+                  "%d receive outputs, the transmit samples and the beam-state reads after it "
+                  "are unchecked" % (nav.auto_from, nav.auto_outputs))
+            tally.fail(nav.auto_from, "automatic mode logs", "cmd.txt, gen.txt, discard.txt, trk.txt",
+                       "missing")
         for at, what in nav.errors[:show]:
             tally.fail(at, what, "no transfer", "transfer")
         for check in nav.checks:
@@ -668,8 +670,9 @@ STATE_WRITES = (0x064, 0x08C)
 def release_auto(result, control, datapath, events, read_lag):
     """Leave what the scheduler and tracker change from automatic mode on to the bench's checks."""
     nav = control.nav
-    if nav.auto_from is None:
+    if nav.auto_from is None or control.auto is not None:
         return
+    nav.auto_unlogged = True
     first = nav.auto_from
     out = datapath.outputs
     if len(out["cycle"]):

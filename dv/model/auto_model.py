@@ -1,0 +1,271 @@
+# Landshut-BF automatic mode: what the scheduler, tracker and generator do
+
+import os
+
+import numpy as np
+
+A = 16
+D_MIN = 20
+L_RX = 28
+KIND_SWAP = 0
+KIND_NCO = 1
+KIND_MAP = 2
+SRC_SW = 0
+SRC_HANDOVER = 1
+SRC_TRACKER = 2
+FREE = 0
+READY = 1
+COEF_MASK = 0x3FFFF
+RX_SHIFT_MASK = 0x1F
+
+# Interrupt bits that the scheduler, tracker and adaptive loop set at times the model leaves open
+IRQ_OPEN_IN_AUTO = ((1 << 8) | (1 << 9) | (1 << 10) | (1 << 11) | (1 << 14) | (1 << 16)
+                    | (1 << 17) | (1 << 18) | (1 << 19))
+
+# Tracker
+TRK_PERIOD = 1 << 18
+LOAD_OFFSET_MIN = 256
+LOAD_WITHIN = 64
+
+FILES = ("cmd.txt", "gen.txt", "discard.txt", "trk.txt")
+
+
+class AutoLogError(Exception):
+    pass
+
+
+def _hex(word, where):
+    try:
+        return int(word, 16)
+    except ValueError:
+        raise AutoLogError("%s: %r is not hexadecimal" % (where, word))
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class AutoLog:
+    """Commands taken by the sequencer, generator writes, discards and the tracker's inputs."""
+
+    def __init__(self, n_beam):
+        self.n_beam = n_beam
+        self.takes = {}
+        self.responses = {}
+        self.gen = {}
+        self.busy = [(0, 0)]
+        self.discards = {}
+        self.masts = []
+        self.meas = []
+        self.geo = []
+
+    @classmethod
+    def read(cls, folder, n_beam):
+        """Read the four files, or return None when the bench wrote none of them."""
+        paths = [os.path.join(folder, name) for name in FILES]
+        present = [os.path.isfile(path) for path in paths]
+        if not any(present):
+            return None
+        if not all(present):
+            missing = [path for path, here in zip(paths, present) if not here]
+            raise AutoLogError("%s missing" % ", ".join(missing))
+        log = cls(n_beam)
+        for path in paths:
+            with open(path) as handle:
+                for number, line in enumerate(handle, 1):
+                    words = line.split()
+                    if words:
+                        log._line(words, "%s:%d" % (path, number))
+        return log
+
+    def _line(self, words, where):
+        expected = {"Q": 9, "P": 5, "C": 6, "S": 5, "R": 3, "B": 3, "D": 3, "V": 6}
+        kind = words[1] if len(words) > 1 else ""
+        if kind == "M":
+            size = 4 + self.n_beam
+        elif kind == "G":
+            size = 2 + 2 * self.n_beam
+        else:
+            size = expected.get(kind)
+        if size is None or len(words) != size:
+            raise AutoLogError("%s: unknown or malformed line" % where)
+        cycle = _hex(words[0], where)
+        fields = [_hex(w, where) for w in words[2:]]
+        if kind == "Q":
+            self.takes.setdefault(cycle, []).append(tuple(fields))
+        elif kind == "P":
+            self.responses[cycle] = tuple(fields)
+        elif kind in ("C", "S", "R"):
+            self.gen.setdefault(cycle, []).append((kind,) + tuple(fields))
+        elif kind == "B":
+            self.busy.append((cycle + 1, fields[0]))
+        elif kind == "D":
+            self.discards[cycle] = fields[0]
+        elif kind == "M":
+            self.masts.append((cycle, fields[0], fields[1], fields[2:]))
+        elif kind == "V":
+            self.meas.append((cycle, fields[0], fields[1], signed(fields[2], 16),
+                              signed(fields[3], 32)))
+        else:
+            pairs = [(signed(fields[2 * b], 32), signed(fields[2 * b + 1], 32))
+                     for b in range(self.n_beam)]
+            self.geo.append((cycle, pairs))
+
+    def busy_at(self, cycle):
+        """Generator busy mask in a cycle."""
+        value = 0
+        for first, mask in self.busy:
+            if first > cycle:
+                break
+            value = mask
+        return value
+
+
+class AutoState:
+    """What automatic mode adds to one epoch of the control model."""
+
+    def __init__(self, log, start, stop):
+        self.log = log
+        self.start = start
+        self.stop = stop
+        self.faults = []
+        self.hw_commands = []
+        self.sw_takes = sorted(c for c, takes in log.takes.items()
+                               if start <= c <= stop and any(t[0] == SRC_SW for t in takes))
+        self.gen_marks = []
+        self.gen_active = False
+
+    def fail(self, cycle, what, expected, seen):
+        self.faults.append((cycle, what, expected, seen))
+
+    def takes_at(self, cycle):
+        """Commands of the scheduler and tracker taken in a cycle, as Command arguments."""
+        takes = self.log.takes.get(cycle, [])
+        if len(takes) > 1:
+            self.fail(cycle, "sequencer insertions", "one a cycle",
+                      " ".join("source %d" % t[0] for t in takes))
+        return [t for t in takes if t[0] != SRC_SW]
+
+    def check_response(self, cycle, source, reason):
+        """The outcome logged a cycle after the judgement against the model's."""
+        seen = self.log.responses.get(cycle + 1)
+        expected = (source, int(reason != 0), reason)
+        if seen != expected:
+            self.fail(cycle + 1, "sequencer outcome (source, refused, reason)", expected, seen)
+
+
+def mast_changes(control, log, n_beam):
+    """(cycle, beam, mast) of m_beam_tid: BEAM_CFG outside automatic mode, the scheduler's inside."""
+    changes = []
+    cfg = [0] * n_beam
+    auto = 0
+    masts = [0] * n_beam
+    shown = [0] * n_beam
+    events = [(cycle, 0, beam, value) for cycle, beam, value in control.settings["MAST"]]
+    events += [(cycle, 1, on, values) for cycle, on, _, values in log.masts]
+    for cycle, kind, first, second in sorted(events, key=lambda e: (e[0], e[1])):
+        if kind == 0:
+            cfg[first] = second
+        else:
+            auto = first
+            masts = list(second)
+        for beam in range(n_beam):
+            value = masts[beam] if auto else cfg[beam]
+            if value != shown[beam]:
+                changes.append((cycle, beam, value))
+                shown[beam] = value
+    return changes
+
+
+def open_irq(control, first):
+    """Leave the scheduler's and adaptive loop's interrupt bits open from INIT on."""
+    length = control.stop - control.start + 1
+    sure = np.zeros(length, dtype=bool)
+    maybe = np.zeros(length, dtype=bool)
+    maybe[max(first - control.start, 0):] = True
+    for bit in range(32):
+        if IRQ_OPEN_IN_AUTO >> bit & 1:
+            control.interrupts.bulk_events(bit, sure, maybe)
+
+
+def check_commands(control, state, params):
+    """Each scheduler and tracker command against the rules of its source."""
+    nav = control.nav
+    frame_len = control.frame_len
+    ho_cfg = nav.regs.get("HO_CFG", 0x2F200801) if hasattr(nav, "regs") else 0x2F200801
+    load_offset = max(nav.regs.get("TRK_CFG", 0x10000000) >> 16, LOAD_OFFSET_MIN)
+    meas_cycles = {}
+    for cycle, beam, _, _, _ in state.log.meas:
+        meas_cycles.setdefault(beam, []).append(cycle)
+    boundaries = control.boundary_ts
+    checked = 0
+    for cycle, now, cmd, reason in state.hw_commands:
+        checked += 1
+        if cmd.source == SRC_HANDOVER:
+            if cmd.kind == KIND_SWAP:
+                if cmd.arg0 == 0 or cmd.arg0 & (cmd.arg0 - 1):
+                    state.fail(cycle, "scheduler swap mask", "one beam", "%#x" % cmd.arg0)
+                if not cmd.immediate and cmd.ts not in boundaries:
+                    state.fail(cycle, "scheduler swap timestamp", "immediate or a frame boundary",
+                               cmd.ts)
+                if not cmd.immediate and cmd.ts < now + 32:
+                    state.fail(cycle, "scheduler timed swap", ">= now + 32 = %d" % (now + 32),
+                               cmd.ts)
+            elif cmd.kind == KIND_MAP:
+                if not cmd.immediate and cmd.ts not in boundaries:
+                    state.fail(cycle, "handover map timestamp", "a frame boundary", cmd.ts)
+                if not cmd.immediate and not 64 <= cmd.ts - now <= 2048 + LOAD_WITHIN:
+                    state.fail(cycle, "handover map timestamp", "64 to 2048 samples ahead",
+                               cmd.ts - now)
+                check_map_word(state, cycle, cmd.arg0, params.n_beam)
+            else:
+                state.fail(cycle, "scheduler command kind", "swap or map", cmd.kind)
+        else:
+            if cmd.kind != KIND_NCO or cmd.immediate:
+                state.fail(cycle, "tracker command", "timed NCO load", (cmd.kind, cmd.immediate))
+                continue
+            event = cmd.ts - load_offset
+            on_period = event % TRK_PERIOD == 0
+            times = [c for c in meas_cycles.get(cmd.beam, []) if c <= cycle]
+            on_meas = bool(times) and control.now_at(times[-1]) == event
+            if not on_period and not on_meas:
+                state.fail(cycle, "tracker load timestamp",
+                           "a multiple of 2^18 or a measurement, plus %d" % load_offset, cmd.ts)
+    return checked
+
+
+def check_map_word(state, cycle, word, n_beam):
+    """A scheduler map: every port below N_BEAM enabled, transmit map equal, ports 0 and 1 sent."""
+    rx = word & 0xFF
+    rx_en = word >> 8 & 0xF
+    tx = word >> 16 & 0xFF
+    tx_en = word >> 24 & 0xF
+    ports = (1 << n_beam) - 1
+    mask = (1 << 2 * n_beam) - 1
+    if rx_en & ports != ports or tx & mask != rx & mask or tx_en & ports != 3 & ports:
+        state.fail(cycle, "scheduler map word", "all ports received, tx map equal, ports 0 and 1 sent",
+                   "%08x" % word)
+
+
+def finish(control, params):
+    """After the control pass: masts for m_beam_tid, software takes and the commands' rules."""
+    state = control.auto
+    control.settings["MAST"] = mast_changes(control, state.log, params.n_beam)
+    modelled = sorted(c for c in control.pushes if state.start <= c <= state.stop)
+    if modelled != state.sw_takes:
+        extra = sorted(set(state.sw_takes) ^ set(modelled))
+        state.fail(extra[0] if extra else state.start, "software insertion cycles",
+                   "two cycles before BVALID", "taken in %s" % extra[:4])
+    state.commands_checked = check_commands(control, state, params)
+
+
+def compare(prediction, tally):
+    """Faults found while the model took the logged commands and writes."""
+    for state in prediction.auto:
+        print("check: automatic mode: %d scheduler and tracker commands judged and checked, "
+              "%d generator ready marks" % (len(state.hw_commands), len(state.gen_marks)))
+        for fault in state.faults:
+            tally.fail(*fault)
+        if not state.faults:
+            tally.ok()

@@ -1,0 +1,219 @@
+// Landshut-BF automatic-mode monitors
+
+// Each monitor is bound into one unit and logs that unit's boundary signals. They sample at the
+// rising edge, when the logger has published the number of the cycle that ends there.
+
+// Open a log file of the test's folder
+function automatic int lsbf_tb_open_log(string name);
+  string dir;
+  int fd;
+  if (!$value$plusargs("LOGDIR=%s", dir)) return 0;
+  fd = $fopen({dir, "/", name}, "w");
+  if (fd == 0) $fatal(1, "log: cannot open %s/%s", dir, name);
+  return fd;
+endfunction
+
+// Insertions taken by the sequencer and their outcomes
+module lsbf_tb_seq_mon #(
+    parameter int N_BEAM = 4
+) (
+    input logic          clk,
+    input logic [   2:0] req_valid,
+    input logic [   2:0] req_ready,
+    input logic [   5:0] req_kind,
+    input logic [   5:0] req_beam,
+    input logic [   2:0] req_imm,
+    input logic [ 191:0] req_ts,
+    input logic [  95:0] req_arg0,
+    input logic [  95:0] req_arg1,
+    input logic          rsp_valid,
+    input logic [   1:0] rsp_src,
+    input logic          rsp_refused,
+    input logic [   2:0] rsp_reason
+);
+  int fd = 0;
+
+  initial fd = lsbf_tb_open_log("cmd.txt");
+  final if (fd != 0) $fclose(fd);
+
+  always @(posedge clk) begin
+    if (fd != 0 && tb_lsbf.u_log.obs_started) begin
+      for (int s = 0; s < 3; s++)
+        if (req_valid[s] === 1'b1 && req_ready[s] === 1'b1)
+          $fdisplay(fd, "%0h Q %0d %0h %0h %0h %016h %08h %08h", tb_lsbf.u_log.obs_cyc, s,
+                    req_kind[2*s+:2], req_beam[2*s+:2], req_imm[s], req_ts[64*s+:64],
+                    req_arg0[32*s+:32], req_arg1[32*s+:32]);
+      if (rsp_valid === 1'b1)
+        $fdisplay(fd, "%0h P %0d %0h %0h", tb_lsbf.u_log.obs_cyc, rsp_src, rsp_refused,
+                  rsp_reason);
+    end
+  end
+endmodule
+
+// Coefficients, shifts and ready marks that the generator writes
+module lsbf_tb_gen_mon #(
+    parameter int N_BEAM = 4
+) (
+    input logic              clk,
+    input logic              gen_wr_en,
+    input logic [       1:0] gen_wr_beam,
+    input logic [       4:0] gen_wr_elem,
+    input logic [       2:0] gen_wr_tap,
+    input logic [      35:0] gen_wr_data,
+    input logic              gen_shift_wr_en,
+    input logic [       4:0] gen_shift_data,
+    input logic [      12:0] gen_txg_data,
+    input logic [N_BEAM-1:0] gen_ready,
+    input logic [N_BEAM-1:0] gen_busy
+);
+  int fd = 0;
+  logic [N_BEAM-1:0] busy_seen = '0;
+
+  initial fd = lsbf_tb_open_log("gen.txt");
+  final if (fd != 0) $fclose(fd);
+
+  always @(posedge clk) begin
+    if (fd != 0 && tb_lsbf.u_log.obs_started) begin
+      if (gen_wr_en === 1'b1)
+        $fdisplay(fd, "%0h C %0h %0h %0h %09h", tb_lsbf.u_log.obs_cyc, gen_wr_beam, gen_wr_elem,
+                  gen_wr_tap, gen_wr_data);
+      if (gen_shift_wr_en === 1'b1)
+        $fdisplay(fd, "%0h S %0h %02h %04h", tb_lsbf.u_log.obs_cyc, gen_wr_beam, gen_shift_data,
+                  gen_txg_data);
+      if (gen_ready !== '0) $fdisplay(fd, "%0h R %0h", tb_lsbf.u_log.obs_cyc, gen_ready);
+      if (gen_busy !== busy_seen) begin
+        $fdisplay(fd, "%0h B %0h", tb_lsbf.u_log.obs_cyc, gen_busy);
+        busy_seen = gen_busy;
+      end
+    end
+  end
+endmodule
+
+// Shadow discards of the scheduler
+module lsbf_tb_discard_mon #(
+    parameter int N_BEAM = 4
+) (
+    input logic              clk,
+    input logic [N_BEAM-1:0] ho_discard
+);
+  int fd = 0;
+
+  initial fd = lsbf_tb_open_log("discard.txt");
+  final if (fd != 0) $fclose(fd);
+
+  always @(posedge clk)
+    if (fd != 0 && tb_lsbf.u_log.obs_started && ho_discard !== '0)
+      $fdisplay(fd, "%0h D %0h", tb_lsbf.u_log.obs_cyc, ho_discard);
+endmodule
+
+// The tracker's inputs: masts, measurements and predictions
+module lsbf_tb_trk_mon #(
+    parameter int N_BEAM = 4
+) (
+    input logic                 clk,
+    input logic                 ctrl_auto,
+    input logic                 meas_valid,
+    input logic [          1:0] meas_beam,
+    input logic [16*N_BEAM-1:0] phi_meas1,
+    input logic [32*N_BEAM-1:0] resid_freq,
+    input logic [   N_BEAM-1:0] peak_detect,
+    input logic                 geo_valid,
+    input logic [32*N_BEAM-1:0] geo_doppler,
+    input logic [32*N_BEAM-1:0] geo_rate,
+    input logic [ 8*N_BEAM-1:0] beam_mast,
+    input logic [   N_BEAM-1:0] beam_mast_valid
+);
+  int fd = 0;
+  logic [8*N_BEAM-1:0] mast_seen = '0;
+  logic [N_BEAM-1:0] valid_seen = '0;
+  logic auto_seen = 1'b0;
+
+  initial fd = lsbf_tb_open_log("trk.txt");
+  final if (fd != 0) $fclose(fd);
+
+  always @(posedge clk) begin
+    string line;
+    int b;
+    if (fd != 0 && tb_lsbf.u_log.obs_started) begin
+      // Log the masts whenever one of them changes
+      if (beam_mast !== mast_seen || beam_mast_valid !== valid_seen || ctrl_auto !== auto_seen) begin
+        line = $sformatf("%0h M %0h %0h", tb_lsbf.u_log.obs_cyc, ctrl_auto, beam_mast_valid);
+        for (b = 0; b < N_BEAM; b++) line = {line, $sformatf(" %02h", beam_mast[8*b+:8])};
+        $fdisplay(fd, "%s", line);
+        mast_seen  = beam_mast;
+        valid_seen = beam_mast_valid;
+        auto_seen  = ctrl_auto;
+      end
+      if (meas_valid === 1'b1) begin
+        b = int'(meas_beam);
+        if (b < N_BEAM)
+          $fdisplay(fd, "%0h V %0h %0h %04h %08h", tb_lsbf.u_log.obs_cyc, meas_beam,
+                    peak_detect[b], phi_meas1[16*b+:16], resid_freq[32*b+:32]);
+      end
+      if (geo_valid === 1'b1) begin
+        line = $sformatf("%0h G", tb_lsbf.u_log.obs_cyc);
+        for (b = 0; b < N_BEAM; b++)
+          line = {line, $sformatf(" %08h %08h", geo_doppler[32*b+:32], geo_rate[32*b+:32])};
+        $fdisplay(fd, "%s", line);
+      end
+    end
+  end
+endmodule
+
+bind lsbf_sequencer lsbf_tb_seq_mon #(
+    .N_BEAM(N_BEAM)
+) u_seq_mon (
+    .clk        (clk),
+    .req_valid  (req_valid),
+    .req_ready  (req_ready),
+    .req_kind   (req_kind),
+    .req_beam   (req_beam),
+    .req_imm    (req_imm),
+    .req_ts     (req_ts),
+    .req_arg0   (req_arg0),
+    .req_arg1   (req_arg1),
+    .rsp_valid  (rsp_valid),
+    .rsp_src    (rsp_src),
+    .rsp_refused(rsp_refused),
+    .rsp_reason (rsp_reason)
+);
+
+bind lsbf_coef_gen lsbf_tb_gen_mon #(
+    .N_BEAM(N_BEAM)
+) u_gen_mon (
+    .clk            (clk),
+    .gen_wr_en      (gen_wr_en),
+    .gen_wr_beam    (gen_wr_beam),
+    .gen_wr_elem    (gen_wr_elem),
+    .gen_wr_tap     (gen_wr_tap),
+    .gen_wr_data    (gen_wr_data),
+    .gen_shift_wr_en(gen_shift_wr_en),
+    .gen_shift_data (gen_shift_data),
+    .gen_txg_data   (gen_txg_data),
+    .gen_ready      (gen_ready),
+    .gen_busy       (gen_busy)
+);
+
+bind lsbf_beam_state lsbf_tb_discard_mon #(
+    .N_BEAM(N_BEAM)
+) u_discard_mon (
+    .clk       (clk),
+    .ho_discard(ho_discard)
+);
+
+bind lsbf_tracker lsbf_tb_trk_mon #(
+    .N_BEAM(N_BEAM)
+) u_trk_mon (
+    .clk            (clk),
+    .ctrl_auto      (ctrl_auto),
+    .meas_valid     (meas_valid),
+    .meas_beam      (meas_beam),
+    .phi_meas1      (phi_meas1),
+    .resid_freq     (resid_freq),
+    .peak_detect    (peak_detect),
+    .geo_valid      (geo_valid),
+    .geo_doppler    (geo_doppler),
+    .geo_rate       (geo_rate),
+    .beam_mast      (beam_mast),
+    .beam_mast_valid(beam_mast_valid)
+);
