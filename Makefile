@@ -57,9 +57,13 @@ test:
 	  --sim "$(SIM_RUN)" --rinit "$(SIM_RINIT)" --rtl $(SIM_LIST) --tb $(TB_LIST) \
 	  --model --units --unit-rinit "$(call rinit_of,{module})" --sinr $(SINR_COUNT) $(TESTS)
 
-# Long runs outside CI: the largest builds and the residual frequency over 5 ms
+# Long runs outside CI: the largest builds and the residual frequency over 5 ms, an hour or two
+# each on a loaded machine
+LONG_WALL_S ?= 10800
+
 test-long:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/long --lists "dv/tests/long/*.list" \
+	  --wall-limit $(LONG_WALL_S) \
 	  --sim "$(SIM_RUN)" --rinit "$(SIM_RINIT)" --rtl $(SIM_LIST) --tb $(TB_LIST) $(TESTS)
 
 elab:

@@ -78,11 +78,11 @@ def run_one(test, args):
 
     start = time.time()
     result = {"tag": tag, "test": test, "sim": None, "check": None, "detail": ""}
-    result["sim"] = run_step(command, os.path.join(logdir, "sim.log"), WALL_LIMIT_S)
+    result["sim"] = run_step(command, os.path.join(logdir, "sim.log"), args.wall_limit)
     if result["sim"] == "not found":
         result["sim"] = "not built"
     result["check"] = run_step([sys.executable, os.path.join(ROOT, "dv/model/check.py"), logdir],
-                               os.path.join(logdir, "check.log"), WALL_LIMIT_S)
+                               os.path.join(logdir, "check.log"), args.wall_limit)
     result["seconds"] = time.time() - start
     result["passed"] = result["sim"] == 0 and result["check"] == 0
     result["timeout"] = "timeout" in (result["sim"], result["check"])
@@ -128,6 +128,8 @@ def main():
     parser.add_argument("--rtl", default="rtl/lsbf.f")
     parser.add_argument("--tb", default="dv/tb.f")
     parser.add_argument("--lists", default=os.path.join(ROOT, "dv/tests/*.list"))
+    parser.add_argument("--wall-limit", type=int, default=WALL_LIMIT_S,
+                        help="seconds each simulation and each check may take")
     parser.add_argument("--model", action="store_true", help="run the model's own tests in the same pool")
     parser.add_argument("--units", action="store_true", help="run every unit bench case in the same pool")
     parser.add_argument("--unit-rinit", default="", help="random start state of a unit, {seed} and {module}")

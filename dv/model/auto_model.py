@@ -49,11 +49,13 @@ def signed(value, bits):
 class AutoLog:
     """Commands taken by the sequencer, generator writes, discards and the tracker's inputs."""
 
-    def __init__(self, n_beam):
+    def __init__(self, n_beam, n_elem):
         self.n_beam = n_beam
+        self.n_elem = n_elem
         self.takes = {}
         self.responses = {}
         self.gen = {}
+        self.runs = []
         self.busy = [(0, 0)]
         self.discards = {}
         self.masts = []
@@ -61,7 +63,7 @@ class AutoLog:
         self.geo = []
 
     @classmethod
-    def read(cls, folder, n_beam):
+    def read(cls, folder, n_beam, n_elem):
         """Read the four files, or return None when the bench wrote none of them."""
         paths = [os.path.join(folder, name) for name in FILES]
         present = [os.path.isfile(path) for path in paths]
@@ -70,7 +72,7 @@ class AutoLog:
         if not all(present):
             missing = [path for path, here in zip(paths, present) if not here]
             raise AutoLogError("%s missing" % ", ".join(missing))
-        log = cls(n_beam)
+        log = cls(n_beam, n_elem)
         for path in paths:
             with open(path) as handle:
                 for number, line in enumerate(handle, 1):
@@ -80,9 +82,12 @@ class AutoLog:
         return log
 
     def _line(self, words, where):
-        expected = {"Q": 9, "P": 5, "C": 6, "S": 5, "R": 3, "B": 3, "D": 3, "V": 6}
+        expected = {"Q": 9, "P": 5, "C": 6, "S": 5, "R": 3, "B": 3, "D": 3, "V": 6, "T": 3,
+                    "U": 7}
         kind = words[1] if len(words) > 1 else ""
-        if kind == "M":
+        if kind == "W":
+            size = 6 + 2 * self.n_elem
+        elif kind == "M":
             size = 4 + self.n_beam
         elif kind == "G":
             size = 2 + 2 * self.n_beam
@@ -98,6 +103,8 @@ class AutoLog:
             self.responses[cycle] = tuple(fields)
         elif kind in ("C", "S", "R"):
             self.gen.setdefault(cycle, []).append((kind,) + tuple(fields))
+        elif kind in ("W", "T", "U"):
+            self.runs.append((cycle, kind) + tuple(fields))
         elif kind == "B":
             self.busy.append((cycle + 1, fields[0]))
         elif kind == "D":

@@ -891,7 +891,7 @@ def read_log(folder):
         raise LogError("%s: output sample at or after SAMPLES_UNTIL" % os.path.join(
             folder, "out.txt"))
     try:
-        log.auto = auto_model.AutoLog.read(folder, params.n_beam)
+        log.auto = auto_model.AutoLog.read(folder, params.n_beam, params.n_elem)
     except (auto_model.AutoLogError, OSError) as error:
         raise LogError(str(error))
     if values.get("LOG_TX") == "1":

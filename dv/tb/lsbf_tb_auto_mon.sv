@@ -52,9 +52,22 @@ endmodule
 
 // Coefficients, shifts and ready marks that the generator writes
 module lsbf_tb_gen_mon #(
+    parameter int N_ELEM = 16,
     parameter int N_BEAM = 4
 ) (
-    input logic              clk,
+    input logic                        clk,
+    input logic                        sol_valid,
+    input logic [                 1:0] sol_beam,
+    input logic                        sol_fallback,
+    input logic [48*N_BEAM*N_ELEM-1:0] w_flat,
+    input logic [48*N_BEAM*N_ELEM-1:0] h_flat,
+    input logic [       32*N_BEAM-1:0] theta_ref,
+    input logic [       16*N_BEAM-1:0] phi_meas1,
+    input logic [       16*N_BEAM-1:0] dir_u,
+    input logic [       16*N_BEAM-1:0] dir_v,
+    input logic [       16*N_BEAM-1:0] carrier,
+    input logic [          N_BEAM-1:0] steer,
+    input logic [          N_BEAM-1:0] resteer_req,
     input logic              gen_wr_en,
     input logic [       1:0] gen_wr_beam,
     input logic [       4:0] gen_wr_elem,
@@ -68,11 +81,14 @@ module lsbf_tb_gen_mon #(
 );
   int fd = 0;
   logic [N_BEAM-1:0] busy_seen = '0;
+  logic [48*N_BEAM-1:0] dir_seen = '0;
+  logic [N_BEAM-1:0] steer_seen = '0;
 
   initial fd = lsbf_tb_open_log("gen.txt");
   final if (fd != 0) $fclose(fd);
 
   always @(posedge clk) begin
+    string line;
     if (fd != 0 && tb_lsbf.u_log.obs_started) begin
       if (gen_wr_en === 1'b1)
         $fdisplay(fd, "%0h C %0h %0h %0h %09h", tb_lsbf.u_log.obs_cyc, gen_wr_beam, gen_wr_elem,
@@ -81,6 +97,25 @@ module lsbf_tb_gen_mon #(
         $fdisplay(fd, "%0h S %0h %02h %04h", tb_lsbf.u_log.obs_cyc, gen_wr_beam, gen_shift_data,
                   gen_txg_data);
       if (gen_ready !== '0) $fdisplay(fd, "%0h R %0h", tb_lsbf.u_log.obs_cyc, gen_ready);
+      // Log a result's weights and channel vector, re-steer requests and direction changes
+      if (sol_valid === 1'b1 && int'(sol_beam) < N_BEAM) begin
+        line = $sformatf("%0h W %0h %0h %08h %04h", tb_lsbf.u_log.obs_cyc, sol_beam, sol_fallback,
+                         theta_ref[32*sol_beam+:32], phi_meas1[16*sol_beam+:16]);
+        for (int e = 0; e < N_ELEM; e++)
+          line = {line, $sformatf(" %012h", w_flat[48*(sol_beam*N_ELEM+e)+:48])};
+        for (int e = 0; e < N_ELEM; e++)
+          line = {line, $sformatf(" %012h", h_flat[48*(sol_beam*N_ELEM+e)+:48])};
+        $fdisplay(fd, "%s", line);
+      end
+      if (resteer_req !== '0) $fdisplay(fd, "%0h T %0h", tb_lsbf.u_log.obs_cyc, resteer_req);
+      for (int b = 0; b < N_BEAM; b++)
+        if ({dir_u[16*b+:16], dir_v[16*b+:16], carrier[16*b+:16]} !== dir_seen[48*b+:48] ||
+            steer[b] !== steer_seen[b]) begin
+          $fdisplay(fd, "%0h U %0h %04h %04h %04h %0h", tb_lsbf.u_log.obs_cyc, b, dir_u[16*b+:16],
+                    dir_v[16*b+:16], carrier[16*b+:16], steer[b]);
+          dir_seen[48*b+:48] = {dir_u[16*b+:16], dir_v[16*b+:16], carrier[16*b+:16]};
+          steer_seen[b] = steer[b];
+        end
       if (gen_busy !== busy_seen) begin
         $fdisplay(fd, "%0h B %0h", tb_lsbf.u_log.obs_cyc, gen_busy);
         busy_seen = gen_busy;
@@ -179,9 +214,22 @@ bind lsbf_sequencer lsbf_tb_seq_mon #(
 );
 
 bind lsbf_coef_gen lsbf_tb_gen_mon #(
+    .N_ELEM(N_ELEM),
     .N_BEAM(N_BEAM)
 ) u_gen_mon (
     .clk            (clk),
+    .sol_valid      (sol_valid),
+    .sol_beam       (sol_beam),
+    .sol_fallback   (sol_fallback),
+    .w_flat         (w_flat),
+    .h_flat         (h_flat),
+    .theta_ref      (theta_ref),
+    .phi_meas1      (phi_meas1),
+    .dir_u          (dir_u),
+    .dir_v          (dir_v),
+    .carrier        (carrier),
+    .steer          (steer),
+    .resteer_req    (resteer_req),
     .gen_wr_en      (gen_wr_en),
     .gen_wr_beam    (gen_wr_beam),
     .gen_wr_elem    (gen_wr_elem),

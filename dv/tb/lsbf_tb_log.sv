@@ -87,9 +87,6 @@ module lsbf_tb_log #(
   int fd_elem = 0;
   int fd_nav = 0;
 
-  // Sample logs end here: in.txt keeps the valid mask alone, out, tx and elem stop
-  longint unsigned samples_until = '1;
-
   // Cycle and time base
   bit seen_low = 0;
   bit started = 0;
@@ -187,13 +184,6 @@ module lsbf_tb_log #(
 
   function automatic void param_line(string line);
     if (fd_params != 0) $fdisplay(fd_params, "%s", line);
-  endfunction
-
-  // End the sample logs from the cycle that starts
-  function automatic void stop_samples();
-    if (samples_until != '1) return;
-    samples_until = cyc;
-    param_line($sformatf("SAMPLES_UNTIL %0d", cyc));
   endfunction
 
   // Write the END line and close every file
@@ -315,17 +305,16 @@ module lsbf_tb_log #(
 
       // Log the element inputs
       line = $sformatf("%0h %0h", cyc, s_elem_tvalid);
-      if (cyc < samples_until)
-        for (int e = 0; e < N_ELEM; e++) line = {line, $sformatf(" %08h", s_elem_tdata[32*e+:32])};
+      for (int e = 0; e < N_ELEM; e++) line = {line, $sformatf(" %08h", s_elem_tdata[32*e+:32])};
       $fdisplay(fd_in, "%s", line);
 
       // Log the transmit inputs, element outputs and navigation transfers
-      if (fd_tx != 0 && cyc < samples_until) begin
+      if (fd_tx != 0) begin
         line = $sformatf("%0h %0h %0h", cyc, s_tx_tready, s_tx_tvalid);
         for (int p = 0; p < N_BEAM; p++) line = {line, $sformatf(" %08h", s_tx_tdata[32*p+:32])};
         $fdisplay(fd_tx, "%s", line);
       end
-      if (fd_elem != 0 && cyc < samples_until && m_elem_tvalid !== '0) begin
+      if (fd_elem != 0 && m_elem_tvalid !== '0) begin
         line = $sformatf("%0h %0h", cyc, m_elem_tvalid);
         for (int e = 0; e < N_ELEM; e++) line = {line, $sformatf(" %08h", m_elem_tdata[32*e+:32])};
         $fdisplay(fd_elem, "%s", line);
@@ -383,7 +372,7 @@ module lsbf_tb_log #(
 
       // Log the beam outputs
       for (int p = 0; p < N_BEAM; p++) begin
-        if (m_beam_tvalid[p] !== 1'b0 && cyc < samples_until) begin
+        if (m_beam_tvalid[p] !== 1'b0) begin
           $fdisplay(fd_out, "%0h %0h %016h %04h %08h", cyc, p, m_beam_tuser[64*p+:64],
                     m_beam_tid[16*p+:16], m_beam_tdata[32*p+:32]);
           out_count++;

@@ -1376,10 +1376,6 @@ task automatic nav_test_mast_pass(input int window_cycles, input int frame_len);
                    32'h0F20_0801, 4'h7);
   mast_frames(longint'(nav_frame_cyc), longint'(frame_len), 8000);
 
-  // End the sample logs at INIT on the long run. From INIT on the check compares no sample, and
-  // keeps the register responses, the records and the residual from the NCO_PHASE reads.
-  if (window_cycles > 100000) u_log.stop_samples();
-
   // Sample the NCO frequency of the AHEAD beam by two phase reads
   start = cycle0 - 64'(window_cycles / 2);
   while (cyc_now() < start) @(posedge clk);
