@@ -187,13 +187,9 @@ def mast_changes(control, log, n_beam):
 
 def open_irq(control, first):
     """Leave the scheduler's and adaptive loop's interrupt bits open from INIT on."""
-    length = control.stop - control.start + 1
-    sure = np.zeros(length, dtype=bool)
-    maybe = np.zeros(length, dtype=bool)
-    maybe[max(first - control.start, 0):] = True
-    for bit in range(32):
-        if IRQ_OPEN_IN_AUTO >> bit & 1:
-            control.interrupts.bulk_events(bit, sure, maybe)
+    maybe = control.interrupts.maybe
+    for index in range(max(first - control.start, 0), len(maybe)):
+        maybe[index] |= IRQ_OPEN_IN_AUTO
 
 
 def check_commands(control, state, params):
@@ -255,7 +251,7 @@ def check_map_word(state, cycle, word, n_beam):
                    "%08x" % word)
 
 
-def finish(control, params):
+def finish(control, params, events):
     """After the control pass: masts for m_beam_tid, software takes and the commands' rules."""
     state = control.auto
     control.settings["MAST"] = mast_changes(control, state.log, params.n_beam)
@@ -265,14 +261,205 @@ def finish(control, params):
         state.fail(extra[0] if extra else state.start, "software insertion cycles",
                    "two cycles before BVALID", "taken in %s" % extra[:4])
     state.commands_checked = check_commands(control, state, params)
+    state.loads_checked = check_tracker(control, state, params, events)
 
 
 def compare(prediction, tally):
     """Faults found while the model took the logged commands and writes."""
     for state in prediction.auto:
         print("check: automatic mode: %d scheduler and tracker commands judged and checked, "
-              "%d generator ready marks" % (len(state.hw_commands), len(state.gen_marks)))
+              "%d tracker loads against the loop, %d generator ready marks" % (
+                  len(state.hw_commands), getattr(state, "loads_checked", 0),
+                  len(state.gen_marks)))
         for fault in state.faults:
             tally.fail(*fault)
         if not state.faults:
             tally.ok()
+
+
+# ---------------------------------------------------------------------------
+# Tracker loads against a float64 loop fed with the logged measurements and predictions
+
+TRK_REGS = {0x0E4: ("HO_CFG", 0x2F200801, 0x7FFFFFFF), 0x0EC: ("TRK_GAIN", 0x053E14F9, 0xFFFFFFFF),
+            0x0F0: ("TRK_CFG", 0x10000000, 0xFFFFFFFF), 0x0F4: ("TRK_ACQ", 0x10C70432, 0xFFFFFFFF)}
+
+
+def _merge(old, data, strb, field):
+    mask = 0
+    for byte in range(4):
+        if strb >> byte & 1:
+            mask |= 0xFF << (8 * byte)
+    return (old & ~mask | data & mask) & field
+
+
+def tracker_config(events, start):
+    """(cycle, settings) after every accepted write of the tracker's registers, and restarts."""
+    values = {name: reset for name, reset, _ in TRK_REGS.values()}
+    timeline = [(start, dict(values))]
+    restarts = []
+    for event in events:
+        if event.kind != "W" or event.resp != 0:
+            continue
+        if event.addr in TRK_REGS:
+            name, _, field = TRK_REGS[event.addr]
+            values[name] = _merge(values[name], event.data, event.strb, field)
+            timeline.append((event.cycle, dict(values)))
+        elif event.addr == 0x0E0 and event.data & event.strb & 1 and event.data & 2:
+            restarts.append(event.cycle)
+    return timeline, restarts
+
+
+def loop_settings(values):
+    gain = values["TRK_GAIN"]
+    cfg = values["TRK_CFG"]
+    acq = values["TRK_ACQ"]
+    ho_cfg = values["HO_CFG"]
+    return {"kp": gain & 0xFFFF, "ki": gain >> 16, "kr": cfg & 0xFFFF,
+            "load_offset": max(cfg >> 16, LOAD_OFFSET_MIN), "acq_thresh": acq & 0xFFFF,
+            "exit_thresh": acq >> 16, "acq_shift": ho_cfg >> 28 & 7, "trk_en": ho_cfg >> 24 & 0xF}
+
+
+def word_distance(seen, expected):
+    return abs((seen - expected + (1 << 31)) % (1 << 32) - (1 << 31))
+
+
+def check_tracker(control, state, params, events):
+    """Replay every tracked beam's loop and judge each tracker load's frequency and rate."""
+    import copy
+    import bisect
+    import nav_model
+
+    log = state.log
+    start, stop = control.start, control.stop
+    timeline, restarts = tracker_config(events, start)
+    config_cycles = [cycle for cycle, _ in timeline]
+
+    def settings(cycle):
+        return loop_settings(timeline[bisect.bisect_right(config_cycles, cycle) - 1][1])
+
+    trace = control.now_trace.astype(np.int64)
+    jumps = np.nonzero(np.diff(trace) != 1)[0] + 1
+    loads = [(int(index) + start, int(trace[index] - trace[index - 1] - 1)) for index in jumps]
+    periods = np.nonzero(trace % TRK_PERIOD == 0)[0] + start
+    geo = [(c, pairs) for c, pairs in log.geo if start <= c <= stop]
+    geo_cycles = [c for c, _ in geo]
+    posted = {}
+    for cycle, now, cmd, reason in state.hw_commands:
+        if cmd.source == SRC_TRACKER and cmd.kind == KIND_NCO:
+            posted.setdefault((cmd.beam, cmd.ts), []).append((cycle, cmd))
+    used = set()
+
+    # Events in cycle order: masts, restarts, timestamp loads, measurements, multiples of 2^18
+    timeline_events = [(c, 0, ("M", on, valid, masts)) for c, on, valid, masts in log.masts
+                       if start <= c <= stop]
+    timeline_events += [(c, 1, ("X",)) for c in restarts if start <= c <= stop]
+    timeline_events += [(c, 2, ("L", delta)) for c, delta in loads]
+    timeline_events += [(c, 3, ("V",) + tuple(rest)) for c, *rest in log.meas if start <= c <= stop]
+    timeline_events += [(int(c), 4, ("P",)) for c in periods]
+    timeline_events.sort(key=lambda e: (e[0], e[1]))
+
+    n_beam = params.n_beam
+    beams = [nav_model.TrackerBeam() for _ in range(n_beam)]
+    tracked = [False] * n_beam
+    mast = [None] * n_beam
+    updates = [0] * n_beam
+    shift = 0
+    auto = 0
+    valid = 0
+    masts = [0] * n_beam
+    checked = 0
+
+    def restart(beam):
+        beams[beam].restart()
+        updates[beam] = 0
+
+    def prediction_candidates(cycle, beam):
+        index = bisect.bisect_left(geo_cycles, cycle) - 1
+        picks = [geo[index]] if index >= 0 else []
+        picks += [g for g in geo[index + 1:] if g[0] <= cycle + LOAD_WITHIN]
+        result = []
+        for g_cycle, pairs in picks:
+            moved = sum(delta for c, delta in loads if g_cycle < c <= cycle)
+            result.append((int(trace[g_cycle - start]) + moved, pairs[beam]))
+        return result
+
+    def judge(cycle, beam, measurement, cfg):
+        nonlocal checked
+        now = int(trace[cycle - start])
+        ts = now + cfg["load_offset"]
+        candidates = prediction_candidates(cycle, beam)
+        before = copy.deepcopy(beams[beam])
+        if measurement is not None and measurement[2] and beams[beam].mode == 2:
+            updates[beam] += 1
+        outcomes = []
+        for t_g, (doppler, rate) in candidates or [(now, (0, 0))]:
+            trial = copy.deepcopy(before)
+            outcomes.append(trial.load(ts, t_g, doppler, rate, measurement, cfg))
+            beams[beam] = trial
+        found = posted.get((beam, ts))
+        if not found:
+            return ts, False
+        take, cmd = found[0]
+        used.add((beam, ts))
+        checked += 1
+        rate_bound = updates[beam] if cfg["kr"] else 0
+        if not candidates:
+            state.fail(take, "tracker load of beam %d" % beam, "a prediction before it", "none")
+            return ts, True
+        if not any(word_distance(cmd.arg0, word) <= 1 and
+                   abs(((cmd.arg1 - rate) + (1 << 31)) % (1 << 32) - (1 << 31)) <= rate_bound
+                   for word, rate in outcomes):
+            state.fail(take, "tracker load of beam %d for T %d (F, R)" % (beam, ts),
+                       " or ".join("(%d, %d)" % (nav_model.signed_int(w, 32),
+                                                 nav_model.signed_int(r, 32))
+                                   for w, r in outcomes) + " within (1, %d)" % rate_bound,
+                       "(%d, %d)" % (nav_model.signed_int(cmd.arg0, 32),
+                                     nav_model.signed_int(cmd.arg1, 32)))
+        return ts, True
+
+    for cycle, _, event in timeline_events:
+        cfg = settings(cycle)
+        kind = event[0]
+        if kind == "M":
+            auto, valid, masts = event[1], event[2], list(event[3])
+        for beam in range(n_beam):
+                now_tracked = bool(auto and valid >> beam & 1 and cfg["trk_en"] >> beam & 1)
+                if now_tracked and (not tracked[beam] or masts[beam] != mast[beam]):
+                    restart(beam)
+                tracked[beam] = now_tracked
+                mast[beam] = masts[beam] if now_tracked else None
+        if kind == "X":
+            for beam in range(n_beam):
+                if tracked[beam]:
+                    restart(beam)
+        elif kind == "L":
+            for beam in range(n_beam):
+                if beams[beam].t_int is not None:
+                    beams[beam].t_int += event[1]
+        elif kind == "V":
+            beam, peak, phi, resid = event[1:]
+            if beam < n_beam and tracked[beam]:
+                ts, seen = judge(cycle, beam, (phi & 0xFFFF, resid & 0xFFFFFFFF, peak), cfg)
+                near_load = any(cycle <= c <= cycle + 2 * LOAD_WITHIN for c, _ in loads)
+                if not seen and not near_load:
+                    state.fail(cycle, "tracker load of beam %d after its measurement" % beam,
+                               "T %d" % ts, "none")
+        elif kind == "P":
+            for beam in range(n_beam):
+                if not tracked[beam]:
+                    continue
+                ts = int(trace[cycle - start]) + cfg["load_offset"]
+                if (beam, ts) not in posted:
+                    # A waiting or replacing measurement load leaves no load of its own
+                    waiting = any(beam == m[1] and cycle - 4 * LOAD_WITHIN <= m[0] <= cycle
+                                  + LOAD_WITHIN for m in log.meas)
+                    if not waiting and cycle + 2 * LOAD_WITHIN <= stop:
+                        state.fail(cycle, "tracker load of beam %d at a multiple of 2^18" % beam,
+                                   "T %d" % ts, "none")
+                    continue
+                judge(cycle, beam, None, cfg)
+    for key, items in posted.items():
+        if key not in used:
+            state.fail(items[0][0], "tracker load of beam %d T %d" % key,
+                       "after a measurement or a multiple of 2^18", "another time")
+    return checked

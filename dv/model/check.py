@@ -326,6 +326,9 @@ def run_measures(log, tally, tag_index):
 
 
 def check(folder):
+    import stream_check
+    if stream_check.needs_windows(folder):
+        return stream_check.check(folder)
     tally = Tally()
     started = time.time()
     print("check: reading %s" % folder)

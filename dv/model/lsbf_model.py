@@ -300,29 +300,33 @@ def cordic_sincos(phase):
     return cos, sin
 
 
-def nco_phase(cycles, loads):
+def nco_phase(cycles, loads, phase0=0):
     """Phase of one NCO for sample cycles 0 .. cycles - 1.
 
     loads is a list of (cycle, frequency word, rate) sorted by cycle, each
-    setting f[cycle] and r[cycle]. Phase, frequency and rate start at 0.
+    setting f[cycle] and r[cycle]. Phase, frequency and rate start at 0, or
+    for a window of a longer run at phase0 and the last load before it.
     """
     phase = np.zeros(cycles, dtype=np.int64)
     if cycles == 0:
         return phase
     freq = np.zeros(cycles, dtype=np.int64)
     mask56 = (1 << 56) - 1
-    bounds = [(0, 0, 0)] + [ld for ld in loads if 0 <= ld[0] < cycles]
+    before = [ld for ld in loads if ld[0] < 0]
+    bounds = [before[-1] if before else (0, 0, 0)] + [ld for ld in loads if 0 <= ld[0] < cycles]
     for index, (first, word, rate) in enumerate(bounds):
         last = bounds[index + 1][0] if index + 1 < len(bounds) else cycles
-        if last <= first:
+        low = max(first, 0)
+        if last <= low:
             continue
-        steps = np.arange(last - first, dtype=np.int64)
+        steps = np.arange(low - first, last - first, dtype=np.int64)
         rate = signed_int(rate, 32)
-        freq[first:last] = ((word & 0xFFFFFFFF) << 24) + rate * steps & mask56
+        freq[low:last] = ((word & 0xFFFFFFFF) << 24) + rate * steps & mask56
 
     # Accumulate the frequency word, modulo 2^32
     increment = (freq >> 24).astype(np.uint64)
-    total = np.cumsum(increment, dtype=np.uint64)
+    total = np.cumsum(increment, dtype=np.uint64) + np.uint64(phase0 & 0xFFFFFFFF)
+    phase[0] = phase0 & 0xFFFFFFFF
     phase[1:] = (total[:-1] & np.uint64(0xFFFFFFFF)).astype(np.int64)
     return phase
 
@@ -1788,23 +1792,27 @@ def fill_one(length, start, reset, changes):
 class Datapath:
     """Receive path of one epoch, vectorized over cycles."""
 
-    def __init__(self, params, control, valid, data, stop=None):
+    def __init__(self, params, control, valid, data, stop=None, first=None, base=0,
+                 phase0=None):
         self.params = params
         self.control = control
-        start = control.start
+        start = control.start if first is None else first
         stop = control.stop if stop is None else stop
         self.start = start
         self.length = stop - start + 1
+        self.out_stop = stop
+        self.phase0 = phase0
+        self.windowed = first is not None
         length = self.length
         n_elem = params.n_elem
 
-        # Inputs of this epoch, invalid where the log has none
+        # Inputs of this epoch or window, invalid where the log has none
         inputs = np.zeros((length, n_elem), dtype=np.int64)
         masks = np.zeros(length, dtype=np.int64)
-        have = max(0, min(len(valid), len(data), stop + 1) - start)
+        have = max(0, min(base + len(valid), base + len(data), stop + 1) - start)
         if have:
-            inputs[:have] = data[start:start + have]
-            masks[:have] = valid[start:start + have]
+            inputs[:have] = data[start - base:start - base + have]
+            masks[:have] = valid[start - base:start - base + have]
         self.xi, self.xq = unpack_sample(inputs)
         self.in_valid = (masks[:, None] >> np.arange(n_elem)) & 1 == 1
 
@@ -1864,7 +1872,7 @@ class Datapath:
             changed.setdefault(cycle, set()).update(range(n_elem))
         for cycle in changed:
             first = max(cycle - L_RX, start)
-            if first >= cycle:
+            if first >= cycle or cycle - start >= length:
                 continue
             rows = slice(first - start, cycle - start)
             at = cycle - start
@@ -1883,7 +1891,7 @@ class Datapath:
             discard[max(at, 0):max(at + RST_LEN, 0)] = True
             # The sample in the output register in the reset's first cycle still leaves
             suppress[max(at - L_RX + 1, 0):max(at + RST_LEN, 0)] = True
-            if cycle != start:
+            if cycle != c.start:
                 inflight[max(at - L_RX + 1, 0):max(at, 0)] = True
         yi[discard] = 0
         yq[discard] = 0
@@ -1958,7 +1966,8 @@ class Datapath:
         for beam in range(n_beam):
             loads = sorted(((s - start, w, r) for s, w, r in c.nco_loads[beam]),
                            key=lambda ld: ld[0])
-            phase[:, beam] = nco_phase(length, loads)
+            phase0 = 0 if self.phase0 is None else int(self.phase0[beam])
+            phase[:, beam] = nco_phase(length, loads, phase0)
         self.phase = phase
         cos, sin = cordic_sincos(phase)
         oi, oq, osat = rotate(zi, zq, cos, sin)
@@ -2000,21 +2009,23 @@ class Datapath:
         sat_maybe_any &= ~sat_sure
 
         # Past the end of the sample logs every cycle may hold a saturation
+        self.sat_events = (sat_sure, sat_maybe_any)
         missing = c.stop - start + 1 - length
-        if missing > 0:
+        if missing > 0 and not self.windowed:
             sat_sure = np.concatenate([sat_sure, np.zeros(missing, dtype=bool)])
             sat_maybe_any = np.concatenate([sat_maybe_any, np.ones(missing, dtype=bool)])
-        c.interrupts.bulk_events(IRQ_RX_SAT, sat_sure, sat_maybe_any)
+        if not self.windowed:
+            c.interrupts.bulk_events(IRQ_RX_SAT, sat_sure, sat_maybe_any)
 
         # Output samples
         present = rx_en & self.valid_any[:, None] & ~suppress[:, None]
-        present &= (cycles + L_RX < length)[:, None]
+        present &= (cycles + start + L_RX <= self.out_stop)[:, None]
         rows, port = np.nonzero(present)
         beam = rx_map[rows, port]
         self.outputs = {
             "cycle": rows + start + L_RX,
             "port": port,
-            "tuser": c.now_trace[rows],
+            "tuser": c.now_trace[rows + start - c.start],
             "tid": mast[rows, beam] << 8 | beam,
             "data": pack_sample(oi[rows, beam], oq[rows, beam]),
             "unchecked": out_amb[rows],
@@ -2091,7 +2102,7 @@ def predict(log):
         control.run()
         control.nav.advance(control.stop, control)
         if control.auto is not None:
-            auto_model.finish(control, params)
+            auto_model.finish(control, params, events)
             result.auto.append(control.auto)
         result.nav_regs.append(control.nav)
 

@@ -206,12 +206,17 @@ class TrackerBeam:
                 self.acq_sum = 0
                 self.acq_n = 0
             return
-        if abs(resid) > cfg["exit_thresh"]:
-            self.mode = 1
-            self.f_prop = 0.0
+        # Tracking keeps the average, and leaves on an average beyond EXIT_THRESH
+        self.acq_sum += resid
+        self.acq_n += 1
+        if self.acq_n >= 1 << cfg["acq_shift"]:
+            m = self.acq_sum >> cfg["acq_shift"]
             self.acq_sum = 0
             self.acq_n = 0
-            return
+            if abs(m) > cfg["exit_thresh"]:
+                self.mode = 1
+                self.f_prop = 0.0
+                return
         self.f_int += e * cfg["ki"] * 2.0 ** 8
         self.f_prop = e * cfg["kp"] * 2.0 ** 8
         self.r_loop = max(-2 ** 31, min(2 ** 31 - 1, self.r_loop + e * cfg["kr"] / 2.0 ** 16))

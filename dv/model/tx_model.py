@@ -232,20 +232,28 @@ class TxSettings:
 class TxPath:
     """Predicts tready and every m_elem sample of one rst_n epoch."""
 
-    def __init__(self, params, control, datapath, events, txlog, stop=None):
+    def __init__(self, params, control, datapath, events, txlog, stop=None, first=None, base=0,
+                 settings=None, keep=None):
         self.params = params
         self.control = control
         self.datapath = datapath
-        self.start = control.start
+        self.start = control.start if first is None else first
         self.stop = control.stop if stop is None else stop
         self.length = self.stop - self.start + 1
-        self.settings = TxSettings(params, control, events, self.stop)
+        self.out_stop = self.stop if first is None else control.stop
+        self.keep = keep
+        if settings is None:
+            settings = TxSettings(params, control, events, self.stop)
+        else:
+            settings.start = self.start
+            settings.length = self.length
+        self.settings = settings
         length = self.length
-        have = max(0, min(len(txlog.ready), self.stop + 1) - self.start)
+        have = max(0, min(base + len(txlog.ready), self.stop + 1) - self.start)
         self.ready_seen = np.zeros(length, dtype=np.int64)
         self.valid_in = np.zeros(length, dtype=np.int64)
         self.data_in = np.zeros((length, params.n_beam), dtype=np.int64)
-        rows = slice(self.start, self.start + have)
+        rows = slice(self.start - base, self.start - base + have)
         self.ready_seen[:have] = txlog.ready[rows]
         self.valid_in[:have] = txlog.valid[rows]
         self.data_in[:have] = txlog.data[rows]
@@ -288,6 +296,8 @@ class TxPath:
         self.underflow = self.ready & (tx_en_port & ~taken).any(axis=1)
         for at in np.nonzero(self.underflow)[0]:
             cycle = int(at) + start
+            if self.keep is not None and not self.keep[0] <= cycle < self.keep[1]:
+                continue
             c.interrupts.event(IRQ_TX_UNDERFLOW, cycle, cycle + UNDERFLOW_SET,
                                cycle + UNDERFLOW_SET)
         vi = np.zeros((length, n_beam), dtype=np.int64)
@@ -353,7 +363,7 @@ class TxPath:
             dropped[max(at + 1 - L_TX, 0):max(at + model.RST_LEN, 0)] = True
 
         # Outputs of samples taken while the path was ready
-        rows = np.nonzero(self.ready & ~dropped & (cycles + L_TX < length))[0]
+        rows = np.nonzero(self.ready & ~dropped & (cycles + start + L_TX <= self.out_stop))[0]
         self.outputs = {
             "cycle": rows + start + L_TX,
             "source": rows + start,
