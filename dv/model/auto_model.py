@@ -107,6 +107,7 @@ class AutoLog:
             self.runs.append((cycle, kind) + tuple(fields))
         elif kind == "B":
             self.busy.append((cycle + 1, fields[0]))
+            self.gen.setdefault(cycle, []).append((kind,) + tuple(fields))
         elif kind == "D":
             self.discards[cycle] = fields[0]
         elif kind == "M":
@@ -254,6 +255,8 @@ def check_map_word(state, cycle, word, n_beam):
 def finish(control, params, events):
     """After the control pass: masts for m_beam_tid, software takes and the commands' rules."""
     state = control.auto
+    state.control = control
+    state.params = params
     control.settings["MAST"] = mast_changes(control, state.log, params.n_beam)
     modelled = sorted(c for c in control.pushes if state.start <= c <= state.stop)
     if modelled != state.sw_takes:
@@ -265,12 +268,13 @@ def finish(control, params, events):
 
 
 def compare(prediction, tally):
-    """Faults found while the model took the logged commands and writes."""
+    """Faults found while the model took the logged commands and writes, and the banks."""
     for state in prediction.auto:
+        state.banks_checked = check_generator(state.control, state, state.params, tally)
         print("check: automatic mode: %d scheduler and tracker commands judged and checked, "
-              "%d tracker loads against the loop, %d generator ready marks" % (
+              "%d tracker loads against the loop, %d generator ready marks, %d banks judged" % (
                   len(state.hw_commands), getattr(state, "loads_checked", 0),
-                  len(state.gen_marks)))
+                  len(state.gen_marks), state.banks_checked))
         for fault in state.faults:
             tally.fail(*fault)
         if not state.faults:
@@ -463,3 +467,191 @@ def check_tracker(control, state, params, events):
             state.fail(items[0][0], "tracker load of beam %d T %d" % key,
                        "after a measurement or a multiple of 2^18", "another time")
     return checked
+
+
+# ---------------------------------------------------------------------------
+# Generator runs against the generator's rules
+
+
+class BankRegs:
+    """The register view that the bank rules read, with the direction of one run."""
+
+    def __init__(self, adapt, n_beam):
+        self.elems = adapt.elems
+        self.globals = adapt.globals
+        self.beams = [dict(entry) for entry in adapt.beams]
+
+    def direction(self, beam, u, v, carrier):
+        self.beams[beam]["DIR"] = (u & 0xFFFF) | (v & 0xFFFF) << 16
+        self.beams[beam]["CARRIER"] = carrier & 0xFFFF
+
+
+def run_length(params):
+    return 2 * params.n_elem * params.n_tap + params.n_elem + 109
+
+
+def check_generator(control, state, params, tally):
+    """Judge every bank the generator wrote from INIT on, from the run's logged inputs."""
+    import types
+
+    import adapt_model
+
+    log = state.log
+    first_auto = control.nav.auto_from
+    if first_auto is None:
+        return 0
+    n_elem, n_tap, n_beam = params.n_elem, params.n_tap, params.n_beam
+    length = run_length(params)
+    judge = adapt_model.AdaptChecker(types.SimpleNamespace(params=params), None, tally)
+    regs = BankRegs(control.adapt, n_beam)
+
+    # Every line of the generator in cycle order
+    lines = [(c, item) for c, items in log.gen.items() for item in items
+             if control.start <= c <= control.stop]
+    lines += [(entry[0], entry[1:]) for entry in log.runs if control.start <= entry[0] <= control.stop]
+    lines.sort(key=lambda e: e[0])
+
+    direction = [[] for _ in range(n_beam)]
+    results = [[] for _ in range(n_beam)]
+    resteers = [[] for _ in range(n_beam)]
+    writes = [[] for _ in range(n_beam)]
+    shifts = [[] for _ in range(n_beam)]
+    held = [None] * n_beam
+    last_mark = [control.start] * n_beam
+    judged = 0
+    for cycle, item in lines:
+        kind = item[0]
+        if kind == "U":
+            beam, u, v, carrier, steer = item[1:]
+            if beam < n_beam:
+                direction[beam].append((cycle, adapt_model.signed(u, 16), adapt_model.signed(v, 16),
+                                        carrier, steer))
+        elif kind == "W":
+            beam, fallback, theta, phi = item[1:5]
+            words = item[5:]
+            w = np.array([adapt_model.signed(x & 0xFFFFFF, 24) + 1j * adapt_model.signed(x >> 24, 24)
+                          for x in words[:n_elem]])
+            h = np.array([adapt_model.signed(x & 0xFFFFFF, 24) + 1j * adapt_model.signed(x >> 24, 24)
+                          for x in words[n_elem:]])
+            results[beam].append((cycle, fallback, theta, adapt_model.signed(phi, 16), w, h))
+        elif kind == "T":
+            for beam in range(n_beam):
+                if item[1] >> beam & 1:
+                    resteers[beam].append(cycle)
+        elif kind == "C":
+            writes[item[1]].append((cycle, item[2], item[3], item[4]))
+        elif kind == "S":
+            shifts[item[1]].append((cycle, item[2], item[3]))
+        elif kind == "R":
+            for beam in range(n_beam):
+                if not item[1] >> beam & 1:
+                    continue
+                start = cycle - length
+                if cycle < first_auto:
+                    last_mark[beam] = cycle
+                    continue
+                label = "generated bank of beam %d ready in cycle %d" % (beam, cycle)
+                bank = np.zeros((n_elem, n_tap), dtype=complex)
+                seen = set()
+                for c, elem, tap, data in writes[beam]:
+                    if start <= c < cycle:
+                        bank[elem, tap] = (adapt_model.signed(data & 0x3FFFF, 18)
+                                           + 1j * adapt_model.signed(data >> 18 & 0x3FFFF, 18))
+                        seen.add((elem, tap))
+                words = [(c, sh, txg) for c, sh, txg in shifts[beam] if start <= c < cycle]
+                if len(seen) != n_elem * n_tap or not words:
+                    state.fail(cycle, label, "every coefficient and the shifts written in the "
+                               "%d cycles before the mark" % length,
+                               "%d coefficients, %d shift writes" % (len(seen), len(words)))
+                    last_mark[beam] = cycle
+                    continue
+                _, rx_shift, txg = words[-1]
+                shift = rx_shift & 0x1F | (txg & 0x1F) << 8 | (txg >> 5 & 0xFF) << 16
+                if not direction[beam]:
+                    state.fail(cycle, label, "the generator's direction inputs in gen.txt",
+                               "no U line for the beam")
+                    last_mark[beam] = cycle
+                    continue
+                trained = [r for r in results[beam] if last_mark[beam] <= r[0] < start]
+                steered = [t for t in resteers[beam] if last_mark[beam] <= t < start]
+                options = []
+                for picked in directions_near(direction[beam], start):
+                    _, u, v, carrier, steer = picked
+                    regs.direction(beam, u, v, carrier)
+                    a = adapt_model.register_steering(regs, beam, n_elem)
+                    if trained:
+                        _, fallback, theta, phi, w, h = trained[-1]
+                        if not (fallback or steer):
+                            weights = w
+                        else:
+                            weights = a / n_elem
+                        w_h = np.vdot(weights, h)
+                        rot = (theta / 2.0 ** 32 + phi / 2.0 ** 16
+                               - (np.angle(w_h) / (2 * np.pi) if abs(w_h) > 0 else 0.0))
+                        options.append((weights, rot, ("adaptive" if not (fallback or steer)
+                                                       else "steering", w, a, rot)))
+                    elif held[beam] is None:
+                        options.append((a / n_elem, 0.0, None))
+                    else:
+                        mode, w, a0, rot = held[beam]
+                        if mode == "adaptive" and not steer:
+                            options.append((w * a * np.conj(a0), rot, held[beam]))
+                        else:
+                            options.append((a / n_elem, rot, held[beam]))
+                if not trained and not steered:
+                    state.fail(cycle, label, "a training result or re-steer request before the "
+                               "run", "none")
+                outcome = None
+                for weights, rot, keep in options:
+                    trial = adapt_model.AdaptChecker(types.SimpleNamespace(params=params), None,
+                                                     types.SimpleNamespace(
+                                                         passed=0, failed=0, mismatches=[],
+                                                         ok=lambda: None,
+                                                         fail=lambda *args: None))
+                    quiet = Quiet(trial)
+                    regs_used = regs
+                    quiet.run(label, regs_used, beam, bank, shift, weights, rot)
+                    if not quiet.failed:
+                        outcome = (weights, rot, keep)
+                        break
+                if outcome is None and options:
+                    outcome = options[0]
+                if outcome is not None:
+                    judge.judge_bank(label, regs, beam, bank, shift, outcome[0], outcome[1])
+                    if trained:
+                        held[beam] = outcome[2]
+                judged += 1
+                last_mark[beam] = cycle
+    return judged
+
+
+class Quiet:
+    """Runs the bank rules without printing or counting, to find the direction of a run."""
+
+    def __init__(self, checker):
+        self.checker = checker
+        self.failed = False
+        checker.fail = self._fail
+
+    def _fail(self, *args):
+        self.failed = True
+
+    def run(self, *args):
+        import contextlib
+        import io
+        with contextlib.redirect_stdout(io.StringIO()):
+            self.checker.judge_bank(*args)
+
+
+def directions_near(changes, cycle, slack=3):
+    """The generator's direction inputs in force a few cycles around a cycle."""
+    picks = []
+    for index, change in enumerate(changes):
+        if change[0] <= cycle + slack:
+            if change[0] > cycle - slack or index + 1 == len(changes) or \
+                    changes[index + 1][0] > cycle - slack:
+                picks.append(change)
+    at = [c for c in changes if c[0] <= cycle]
+    if at:
+        picks.sort(key=lambda c: c is not at[-1])
+    return picks or [(cycle, 0, 0, 0, 0)]

@@ -1546,8 +1546,10 @@ class ControlModel:
         auto = self.auto
         for item in auto.log.gen.get(cycle, []):
             kind, beam = item[0], item[1]
-            if kind != "R" and beam >= self.params.n_beam:
+            if kind not in ("R", "B") and beam >= self.params.n_beam:
                 auto.fail(cycle, "generator beam", "< N_BEAM", beam)
+                continue
+            if kind == "B":
                 continue
             if kind == "R":
                 beam = 0
