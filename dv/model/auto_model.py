@@ -267,7 +267,7 @@ def finish(control, params, events):
     state.loads_checked = check_tracker(control, state, params, events)
 
 
-def compare(prediction, tally):
+def compare(prediction, tally, log=None):
     """Faults found while the model took the logged commands and writes, and the banks."""
     for state in prediction.auto:
         state.banks_checked = check_generator(state.control, state, state.params, tally)
@@ -279,6 +279,11 @@ def compare(prediction, tally):
             tally.fail(*fault)
         if not state.faults:
             tally.ok()
+    if log is None:
+        return
+    for words, where in log.measures:
+        if words[0] == "HANDOVER_SWAP":
+            measure_handover_swap(words, where, log, prediction, tally)
 
 
 # ---------------------------------------------------------------------------
@@ -655,3 +660,88 @@ def directions_near(changes, cycle, slack=3):
     if at:
         picks.sort(key=lambda c: c is not at[-1])
     return picks or [(cycle, 0, 0, 0, 0)]
+
+
+# ---------------------------------------------------------------------------
+# A handover and a bank swap on one sample
+
+MEASURES = ("HANDOVER_SWAP",)
+AROUND = 32
+
+
+def measure_handover_swap(words, where, log, prediction, tally):
+    """MEASURE HANDOVER_SWAP beam boundary: the scheduler's map and the beam's swap apply together,
+    and the samples around the boundary arrive once each, bit for bit, at constant latency."""
+    try:
+        beam, boundary = int(words[1]), int(words[2])
+    except (ValueError, IndexError):
+        tally.fail(-1, "MEASURE HANDOVER_SWAP", "beam boundary", " ".join(words))
+        return
+    label = "handover with the swap of beam %d at %d" % (beam, boundary)
+    found = None
+    for control, _ in prediction.epochs:
+        for cycle, entries in control.applies:
+            if entries and entries[0].ts == boundary:
+                found = (control, cycle, entries)
+    if found is None:
+        tally.fail(-1, label, "commands applied for the boundary", "none")
+        return
+    control, cycle, entries = found
+    kinds = [(e.source, e.kind, e.arg0) for e in entries]
+    has_map = any(s == SRC_HANDOVER and k == KIND_MAP for s, k, _ in kinds)
+    has_swap = any(s == SRC_HANDOVER and k == KIND_SWAP and a >> beam & 1 for s, k, a in kinds)
+    print("measure: HANDOVER_SWAP %s applied in cycle %d: %s" % (label, cycle, kinds))
+    if not (has_map and has_swap):
+        tally.fail(cycle, label, "the scheduler's map and swap in one apply", kinds)
+        return
+    tally.ok()
+
+    # Receive: every port, every tag around the boundary, once, at L_RX
+    at = int(np.nonzero(control.now_trace == np.uint64(boundary))[0][0]) + control.start
+    seen = log.outputs
+    pred = {key: np.concatenate([p[key] for p in prediction.outputs]) for key in
+            ("cycle", "port", "tuser", "data", "tid", "unchecked")}
+    for port in range(log.params.n_beam):
+        lo, hi = at - AROUND + L_RX, at + AROUND + L_RX
+        rows = np.nonzero((seen["port"] == port) & (seen["cycle"] >= lo) & (seen["cycle"] <= hi))[0]
+        prow = np.nonzero((pred["port"] == port) & (pred["cycle"] >= lo) & (pred["cycle"] <= hi))[0]
+        tags = seen["tuser"][rows].astype(np.int64)
+        expected_tags = control.now_trace[seen["cycle"][rows] - L_RX - control.start].astype(np.int64)
+        same = (len(rows) == len(prow) == 2 * AROUND + 1
+                and np.array_equal(seen["cycle"][rows], pred["cycle"][prow])
+                and np.array_equal(seen["data"][rows], pred["data"][prow])
+                and np.array_equal(seen["tid"][rows], pred["tid"][prow])
+                and np.array_equal(tags, expected_tags)
+                and np.array_equal(np.diff(tags), np.ones(len(tags) - 1, dtype=np.int64)))
+        print("measure: HANDOVER_SWAP port %d: %d samples tagged %d to %d around the boundary, "
+              "%s" % (port, len(rows), tags[0] if len(tags) else -1, tags[-1] if len(tags) else -1,
+                      "each once, at latency %d and as predicted" % L_RX if same else "differ"))
+        if same:
+            tally.ok()
+        else:
+            tally.fail(at, "%s, m_beam port %d" % (label, port),
+                       "%d samples tagged in a row, at latency %d, as predicted" % (
+                           2 * AROUND + 1, L_RX), "%d samples" % len(rows))
+
+    # Transmit: every m_elem sample of the cycles around the boundary
+    txlog = getattr(log, "tx", None)
+    paths = getattr(prediction, "tx_paths", [])
+    import tx_model
+    lo, hi = at - AROUND + tx_model.L_TX, at + AROUND + tx_model.L_TX
+    if txlog is None or not paths:
+        tally.fail(at, "%s, m_elem" % label, "transmit samples logged and predicted", "none")
+        return
+    rows = np.nonzero((txlog.out_cycle >= lo) & (txlog.out_cycle <= hi))[0]
+    out = paths[0].outputs
+    prow = np.nonzero((out["cycle"] >= lo) & (out["cycle"] <= hi))[0]
+    same = (len(rows) == len(prow) == 2 * AROUND + 1
+            and np.array_equal(txlog.out_cycle[rows], out["cycle"][prow])
+            and np.array_equal(txlog.out_data[rows], out["data"][prow]))
+    print("measure: HANDOVER_SWAP m_elem: %d samples from cycle %d to %d, %s" % (
+        len(rows), lo, hi, "each once, at latency %d and as predicted" % tx_model.L_TX if same
+        else "differ"))
+    if same:
+        tally.ok()
+    else:
+        tally.fail(at, "%s, m_elem" % label, "%d samples at latency %d, as predicted" % (
+            2 * AROUND + 1, tx_model.L_TX), "%d samples" % len(rows))

@@ -315,7 +315,7 @@ def run_measures(log, tally, tag_index):
             tx_model.measure_latency(words, where, log, tally)
         elif name == "RESID_FREQ":
             nav_model.measure_resid(words, where, tally, log)
-        elif name in adapt_model.MEASURES:
+        elif name in adapt_model.MEASURES or name in auto_model.MEASURES:
             pass
         else:
             print("check: error: %s: unknown measurement %s" % (where, name))
@@ -365,7 +365,7 @@ def check(folder):
         print("check: comparing transmit samples")
         tx_model.compare(log, log.tx, prediction, prediction.tx_paths, tally)
     nav_model.compare(prediction, tally, log)
-    auto_model.compare(prediction, tally)
+    auto_model.compare(prediction, tally, log)
     run_measures(log, tally, tag_index)
     adapt_model.check_log(log, prediction, tally, folder)
 

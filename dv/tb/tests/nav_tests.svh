@@ -444,7 +444,8 @@ endtask
 // Bring up automatic mode: training slots, mast table, frames, stream, INIT
 task automatic nav_auto_bringup(input int m0, input real speed, input real start_m,
                                 input int frame_len, input logic [31:0] ho_cfg,
-                                input logic [3:0] clear_slots = 4'hF, input bit one_slot = 0);
+                                input logic [3:0] clear_slots = 4'hF, input bit one_slot = 0,
+                                input bit tx_on = 0);
   logic [31:0] data;
   nav_clear_slots(clear_slots);
   for (int m = 0; m < N_MAST; m++)
@@ -463,7 +464,7 @@ task automatic nav_auto_bringup(input int m0, input real speed, input real start
   u_nav.stream(cyc_now(), start_m, speed, 0.0, 800, 100);
   nav_stream_on = 1;
   wait_cycles(1200);
-  reg_write(ADDR_CTRL, 32'h4);
+  reg_write(ADDR_CTRL, tx_on ? 32'h6 : 32'h4);
   reg_write(NAV_HO_CTRL, 32'h1);
   for (int k = 0; k < 20; k++) begin
     nav_read(NAV_HO_CTRL, data);
@@ -608,7 +609,10 @@ task automatic nav_test_handover_swap();
   m0 = 3;
   elem_random(100);
   expect_outputs_per_valid(0);
-  nav_auto_bringup(m0, 480.0, 100.0 * real'(m0) - 0.040, 16384, 32'h0020_0801);
+
+  // Modem traffic on every port, so the switch is seen on transmit too
+  tx_modem_random(100, 14);
+  nav_auto_bringup(m0, 480.0, 100.0 * real'(m0) - 0.040, 16384, 32'h0020_0801, 4'hF, 0, 1);
   nav_read(ADDR_BEAM_MAP, map_before);
   spare = int'(map_before[5:4]);
   nav_swap_now(spare, 0);
@@ -668,6 +672,9 @@ task automatic nav_test_handover_swap();
   if (nav_tid_change_tag[0] != boundary || nav_tid_change_tag[1] != boundary)
     nav_fail("the map did not switch on the boundary sample");
   if (nav_tid_last[0][7:0] != 8'(spare)) nav_fail($sformatf("port 0 tid %04h", nav_tid_last[0]));
+
+  // The checker compares the samples around the boundary on both paths
+  measure($sformatf("HANDOVER_SWAP %0d %0d", spare, boundary));
   wait_cycles(300);
 endtask
 
