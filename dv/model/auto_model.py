@@ -700,7 +700,7 @@ def measure_handover_swap(words, where, log, prediction, tally):
     at = int(np.nonzero(control.now_trace == np.uint64(boundary))[0][0]) + control.start
     seen = log.outputs
     pred = {key: np.concatenate([p[key] for p in prediction.outputs]) for key in
-            ("cycle", "port", "tuser", "data", "tid", "unchecked")}
+            ("cycle", "port", "tuser", "data", "tid", "unchecked", "tid_unchecked")}
     for port in range(log.params.n_beam):
         lo, hi = at - AROUND + L_RX, at + AROUND + L_RX
         rows = np.nonzero((seen["port"] == port) & (seen["cycle"] >= lo) & (seen["cycle"] <= hi))[0]
@@ -710,7 +710,9 @@ def measure_handover_swap(words, where, log, prediction, tally):
         same = (len(rows) == len(prow) == 2 * AROUND + 1
                 and np.array_equal(seen["cycle"][rows], pred["cycle"][prow])
                 and np.array_equal(seen["data"][rows], pred["data"][prow])
-                and np.array_equal(seen["tid"][rows], pred["tid"][prow])
+                and not ((seen["tid"][rows] != pred["tid"][prow])
+                         & ~pred["tid_unchecked"][prow].astype(bool)).any()
+                and not pred["unchecked"][prow].astype(bool).any()
                 and np.array_equal(tags, expected_tags)
                 and np.array_equal(np.diff(tags), np.ones(len(tags) - 1, dtype=np.int64)))
         print("measure: HANDOVER_SWAP port %d: %d samples tagged %d to %d around the boundary, "
