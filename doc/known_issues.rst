@@ -137,16 +137,23 @@ Weaknesses
      - ``DC``, ``GAIN``, ``SKEW``, ``ELEM_EN``, ``TX_CAL`` and ``TX_CONJ``
        are checked only when they are changed while their path is idle.
    * - Automatic mode at the top level
-     - From the ``HO_CTRL.INIT`` write on, the reference model does not
-       predict beam and element data, beam-state reads or ``irq``, because
-       the scheduler's and tracker's commands are not visible at the ports.
-       The navigation tests check roles, ``m_beam_tid``, one sample per
-       valid tag and constant latency on their own. The handover with a
-       bank swap on one sample is checked through shadow-state reads and the
-       ``m_beam_tid`` switch, not bit for bit. ``nav_mast_pass_long`` logs
-       element samples, beam outputs and transmit samples only up to
-       ``INIT``, so its check after ``INIT`` covers the register responses,
-       the navigation records and the residual frequency alone.
+     - The model takes the scheduler's decisions as given. Whether a
+       window, a swap, a handover or a deferral is due, and when, is checked
+       by the navigation tests on their own. The model checks each command's
+       form and timestamp and predicts every sample and register it changes.
+       The tracker and generator checks are fed with the predictions, the
+       correlator's measurements, the solver's weights and the direction
+       taken from the tracker's and generator's inputs, whose own float64
+       checks run in the unit testbenches only. The mast in ``m_beam_tid``
+       is taken from ``beam_mast``. The interrupt bits of the scheduler and
+       the adaptive loop stay open from ``INIT`` on. A control-plane reset in
+       automatic mode and a generator run stopped by software are not
+       followed by the bank check.
+   * - Long logs
+     - A log longer than one window (262,144 cycles) is checked window by
+       window, which runs no ``MEASURE`` line other than ``RESID_FREQ``.
+       ``nav_mast_pass_long`` has no modem traffic, so its check covers
+       ``s_tx_tready`` but no ``m_elem`` sample.
    * - Geometry outputs
      - Angle, range, Doppler and rate are checked against float64 in the
        geometry testbench only. No port shows them, so the top level checks

@@ -34,6 +34,11 @@ Testbench
      - transmit beam streams (idle until the transmit path is built)
    * - ``lsbf_nav_driver``
      - navigation records (idle until the geometry predictor is built)
+   * - ``lsbf_tb_seq_mon``, ``lsbf_tb_gen_mon``, ``lsbf_tb_discard_mon``,
+       ``lsbf_tb_trk_mon``
+     - monitors bound into the sequencer, the coefficient generator, the
+       beam state and the tracker, which log the signals between units that
+       automatic mode needs (see below)
 
 Log files
 ---------
@@ -51,14 +56,6 @@ initial reset. Numbers are hexadecimal unless stated.
    * - ``params.txt``
      - ``NAME value`` (decimal)
      - ``N_ELEM``, ``N_BEAM``, ``N_TAP``, ``N_MAST``, ``SEED``, ``TEST``
-   * - ``params.txt``
-     - ``SAMPLES_UNTIL n`` (decimal)
-     - written by a test that ends the sample logs at cycle ``n``. From
-       ``n`` on, ``in.txt`` lines hold the cycle and the valid mask alone,
-       and ``out.txt``, ``tx.txt`` and ``elem.txt`` hold no line. The model
-       predicts no sample from ``n`` on, and leaves ``irq``, the receive
-       saturation and transmit underflow status bits and the sample
-       counters unchecked there.
    * - ``in.txt``
      - ``cyc valid d0 d1 ...``
      - every cycle from ``cyc`` 0: the ``s_elem_tvalid`` mask and each
@@ -94,11 +91,105 @@ initial reset. Numbers are hexadecimal unless stated.
    * - ``nav.txt``
      - ``cyc ready record``
      - each ``s_nav`` transfer, the record as 40 digits
+   * - ``cmd.txt``
+     - ``cyc Q src kind beam imm ts arg0 arg1``
+     - an insertion that the sequencer takes (``req_valid`` and
+       ``req_ready``), ``src`` 0 software, 1 handover, 2 tracker
+   * - ``cmd.txt``
+     - ``cyc P src refused reason``
+     - the outcome on the sequencer's response
+   * - ``gen.txt``
+     - ``cyc C beam elem tap data``
+     - a coefficient write of the generator, ``{Q, I}`` as 9 digits
+   * - ``gen.txt``
+     - ``cyc S beam shift txg``
+     - the shift write, ``txg`` as ``{TX_MANT, TX_SHIFT}``
+   * - ``gen.txt``
+     - ``cyc R mask``, ``cyc B mask``
+     - ``gen_ready``, and ``gen_busy`` whenever it changes
+   * - ``gen.txt``
+     - ``cyc W beam fallback theta phi w... h...``
+     - a solver result (``sol_valid``) with the beam's ``theta_ref``,
+       ``phi_meas1``, and ``w_flat`` and ``h_flat`` as 12 digits per element
+   * - ``gen.txt``
+     - ``cyc T mask``, ``cyc U beam u v carrier steer``
+     - ``resteer_req``, and the generator's direction inputs of a beam
+       whenever they change
+   * - ``discard.txt``
+     - ``cyc D mask``
+     - the scheduler's ``ho_discard``
+   * - ``trk.txt``
+     - ``cyc M auto valid mast...``
+     - ``ctrl_auto``, ``beam_mast_valid`` and every ``beam_mast`` whenever one
+       of them changes
+   * - ``trk.txt``
+     - ``cyc V beam peak phi resid``, ``cyc G doppler rate ...``
+     - the tracker's ``meas_valid`` with ``peak_detect``, ``phi_meas1`` and
+       ``resid_freq``, and ``geo_valid`` with each beam's ``geo_doppler``
+       and ``geo_rate``
+
+The monitors sample at the rising edge that ends cycle ``cyc``.
 
 The model reads these files, predicts every ``m_beam`` sample, every write
 and read response, the read data of every register whose value the
 specification fixes, and ``irq``, and exits non-zero with the first
 mismatches listed.
+
+A log longer than 262,144 cycles is checked window by window. The register
+and sequencer model runs over the whole reset epoch from the events, and the
+receive path, the transmit path and their comparisons run one window at a
+time, reading ``in.txt``, ``out.txt``, ``tx.txt`` and ``elem.txt`` forward,
+so the memory does not grow with the run. The windowed check gives the same
+results as the whole one and fails every ``MEASURE`` line other than
+``RESID_FREQ``. ``nav_mast_pass_long`` (4.4 million cycles) took 36 minutes
+on a loaded machine with ``make test-long`` and at most 2.8 GB in one
+process.
+
+Automatic mode
+~~~~~~~~~~~~~~
+
+From the ``HO_CTRL.INIT`` write on, the model takes every insertion of the
+scheduler and the tracker from ``cmd.txt`` in the cycle the sequencer took it,
+and judges, queues and applies it as it does a software push. It writes the
+generator's coefficients and shifts into the beam's shadow, marks the shadow
+ready a cycle after ``gen_ready``, frees it a cycle after ``ho_discard``, and
+takes the mast of ``m_beam_tid`` from ``beam_mast`` while ``CTRL.AUTO`` is
+set. Every ``m_beam`` and ``m_elem`` sample, the beam-state reads and
+``irq`` are then predicted as in manual mode. Only the interrupt bits of the
+scheduler and the adaptive loop (8 to 11, 14 and 16 to 19) are left open.
+Nothing in the logs is used before it has passed these checks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Logged item
+     - Check
+   * - Every insertion
+     - one a cycle, software judged two cycles before ``BVALID``, the
+       outcome on the response equal to the model's judgement
+   * - Scheduler swap
+     - one beam, immediate or timed at the boundary of a handover map
+       already queued
+   * - Scheduler map
+     - immediate, or timed on a frame boundary at most 2,048 samples ahead.
+       Every port below ``N_BEAM`` received, the transmit map equal to the
+       receive map, transmit on ports 0 and 1 only
+   * - Tracker load
+     - a timed NCO load with ``T = c + max(LOAD_OFFSET, 256)``, ``c`` a
+       multiple of 2^18 or a ``meas_valid`` cycle of the beam. ``F`` within
+       one word and ``R`` within one unit per tracking update of a float64
+       loop fed with the logged measurements and predictions (either
+       prediction when a ``geo_valid`` falls within 64 cycles after ``c``).
+       Every measurement and every multiple of 2^18 of a tracked beam posts
+       a load
+   * - Generator writes and ready marks
+     - to a free shadow only. Each bank meets the generator's rules for the
+       weights and rotation of its run (training result from the ``W``
+       line, re-steer from the held training), with the steering vector of
+       the direction at the run's start. The run's trigger and direction
+       are taken as the ones whose bank passes
+   * - Discards
+     - of a ready shadow only
 
 Tests
 -----
@@ -152,7 +243,8 @@ NumPy's MVDR, and the generated banks against the generator's rules. The
 transmit tests (``dv/tests/tx.list``) check every ``m_elem`` sample bit for
 bit. The navigation tests (``dv/tests/nav.list``) stream records from the
 mast geometry and check the records' rules, the mast table and, in
-automatic mode, roles, sample flow and latency on their own.
+automatic mode, the roles and the timing of handovers on their own, while
+the model checks every sample as described in Automatic mode.
 
 .. list-table::
    :header-rows: 1
@@ -181,7 +273,11 @@ automatic mode, roles, sample flow and latency on their own.
        staleness
      - ``nav_records``, ``nav_ready``, ``nav_tsload``, ``nav_mast_table``,
        ``nav_stale``
-   * - Handover end to end, with a bank swap on the same sample
+   * - Handover end to end, with a bank swap on the same sample. With
+       modem traffic on every port, ``MEASURE HANDOVER_SWAP`` checks that the
+       map and the swap apply together and that the 65 samples around the
+       boundary on every ``m_beam`` port and on ``m_elem`` arrive once each,
+       at constant latency and bit for bit
      - ``nav_handover``, ``nav_handover_swap``
    * - Command sources meeting on the sequencer (handover, then tracker,
        then software, one a cycle)
