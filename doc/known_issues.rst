@@ -117,11 +117,20 @@ Weaknesses
 
    * - Weakness
      - Detail
-   * - Status timing is checked within a window
-     - The reference model accepts a status bit or hardware-set status
-       register from one to two cycles after its event, as the interface
-       specification allows, so ``irq`` edges inside that window are not
-       checked exactly.
+   * - Status timing left open
+     - The reference model checks every ``INT_STAT`` bit it predicts, ``irq``
+       and the status registers (``SEQ_STATUS``, ``LATE_TS``, ``LATE_CMD``,
+       ``LAST_INS_NOW``, ``LAST_INS_T``, ``CANCEL_CNT``,
+       ``NAV_STATUS.REJECT_CNT``, ``STALE`` and ``ALARM``) in the exact
+       cycle that the interface specification gives. Three cases stay open.
+       A receive saturation of a sample that a receive reset meets in
+       flight, or whose static settings change in flight, may or may not
+       set ``RX_SAT``. ``FRAME_NEXT`` has no specified cycle, so it is
+       accepted in the cycle after a boundary or the one after that. The
+       bits of the adaptive loop (``TRAIN_SKIP``, ``SLOT_CONFLICT``,
+       ``WEAK_TRAIN``, ``FALLBACK`` and ``WEIGHTS_READY``, once a training
+       window or re-steer has been requested) and of the handover scheduler
+       in automatic mode are not predicted.
    * - Counters near resets and setting changes
      - Counter reads whose value depends on where in the pipeline a sample
        is counted, near a receive reset or a counter clear, are not checked.

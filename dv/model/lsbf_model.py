@@ -22,14 +22,23 @@ QUEUE_DEPTH = 16
 SKEW_MAX = 8
 COUNT_MAX = 0xFFFF
 
-# A counter increment or a receive saturation event of the sample presented
-# in cycle p becomes visible somewhere in p + 1 .. p + COUNT_WINDOW, because
-# the specification does not place the counters in the pipeline.
+# A counter increment of the sample presented in cycle p becomes visible
+# somewhere in p + 1 .. p + COUNT_WINDOW, because the specification does not
+# place the counters in the pipeline.
 COUNT_WINDOW = L_RX + 2
 
-# A register that hardware changes in cycle X reads the new value from
-# X + 1 + STATUS_SLACK at the latest.
-STATUS_SLACK = 1
+# A hardware event in cycle E shows in INT_STAT and in the status registers
+# from E + STATUS_LAG, with the status enable of cycle E + 1.
+STATUS_LAG = 2
+
+# Receive saturation events of the sample presented in cycle p: ingest
+# rounding in p + RX_SAT_INGEST, beam output stage in p + RX_SAT_OUTPUT
+RX_SAT_INGEST = 5
+RX_SAT_OUTPUT = L_RX - 2
+
+# FRAME_NEXT has no fixed cycle after a boundary, so a change may read the old
+# value for this many cycles after the first that can show the new one
+FRAME_NEXT_SLACK = 1
 
 # Formats
 COEF_MASK = 0x3FFFF
@@ -507,35 +516,28 @@ class InterruptModel:
     def _index(self, cycle):
         return cycle - self.start
 
-    def _enabled(self, bit, first, last):
-        """Return (always, ever) for the status enable over cycles."""
-        cycles = [first] + [
-            c for c in self.status_enable.first if first < c <= last
-        ]
-        states = [self.status_enable.get(c) >> bit & 1 for c in cycles]
-        return all(states), any(states)
+    def enabled(self, bit, cause):
+        """Whether an event in cycle cause sets its bit."""
+        return bool(self.status_enable.get(cause + 1) >> bit & 1)
 
     def event(self, bit, cause, first, certain, sure=True):
         """A hardware event in cycle cause, visible from first to certain."""
         self.events.append((bit, cause, first, certain, sure))
 
     def _place(self, bit, cause, first, certain, sure):
-        always, ever = self._enabled(bit, cause, certain)
-        if not ever:
+        if not self.enabled(bit, cause):
             return
-        if not always:
-            sure = False
         last = certain if sure else certain + 1
         for cycle in range(max(first, self.start), min(last, self.stop + 1)):
             self.maybe[self._index(cycle)] |= 1 << bit
         if sure and certain <= self.stop:
             self.ends[self._index(certain)].append((bit, first))
-        if self.status_enable.get(cause) >> bit & 1 and first <= self.stop:
+        if first <= self.stop:
             self.early[self._index(first)] |= 1 << bit
 
-    def bulk_events(self, bit, sure, maybe):
-        """Per-sample events: bool arrays over the epoch's cycles."""
-        self.bulk.append((bit, np.asarray(sure, bool), np.asarray(maybe, bool)))
+    def bulk_events(self, bit, sure, maybe, lag):
+        """Per-sample events: bool arrays over the epoch's cycles, event cycle lag later."""
+        self.bulk.append((bit, np.asarray(sure, bool), np.asarray(maybe, bool), lag))
 
     def write_clear(self, cycle, bits):
         self.clears[cycle] = self.clears.get(cycle, 0) | bits
@@ -551,35 +553,24 @@ class InterruptModel:
 
     def _expand_bulk(self):
         length = self.stop - self.start + 1
-        for bit, sure, maybe in self.bulk:
-            enable = np.zeros(length, dtype=bool)
+        for bit, sure, maybe, lag in self.bulk:
+            enable = np.zeros(length + lag + 1, dtype=bool)
             timeline = self.status_enable
             for index, first in enumerate(timeline.first):
                 enable[max(first - self.start, 0):] = timeline.values[index] >> bit & 1
-            cum = np.concatenate([[0], np.cumsum(enable)])
-            cause = np.arange(length)
-            last = np.minimum(cause + COUNT_WINDOW, length - 1)
-            ones = cum[last + 1] - cum[cause]
-            always = ones == (last - cause + 1)
-            ever = ones > 0
-            sure_ev = sure & always
-            maybe_ev = (maybe | (sure & ~always)) & ever
-            active = np.zeros(length + COUNT_WINDOW + 2, dtype=np.int64)
-            for flags, span in ((sure_ev, COUNT_WINDOW - 1),
-                                (maybe_ev, COUNT_WINDOW)):
-                where = np.nonzero(flags)[0]
-                np.add.at(active, where + 1, 1)
-                np.add.at(active, where + 1 + span, -1)
-            active = np.cumsum(active)[:length] > 0
-            for index in np.nonzero(active)[0]:
+
+            # Event in p + lag, status enable of the cycle after, bit set from p + lag + STATUS_LAG
+            count = min(len(sure), length)
+            source = np.arange(count)
+            enabled = enable[source + lag + 1]
+            show = source + lag + STATUS_LAG
+            inside = show < length
+            for index in show[sure[:count] & ~maybe[:count] & enabled & inside]:
+                self.ends[index].append((bit, self.start + int(index)))
+                self.early[index] |= 1 << bit
+            for index in show[maybe[:count] & enabled & inside]:
                 self.maybe[index] |= 1 << bit
-            for index in np.nonzero(sure_ev)[0]:
-                end = index + COUNT_WINDOW
-                if end < length:
-                    self.ends[end].append((bit, self.start + index + 1))
-            for index in np.nonzero((sure_ev | maybe_ev) & enable)[0]:
-                if index + 1 < length:
-                    self.early[index + 1] |= 1 << bit
+                self.early[index] |= 1 << bit
 
     def run(self):
         for event in self.events:
@@ -1061,13 +1052,11 @@ class ControlModel:
     def later(self, cycle, action):
         self.pending.setdefault(cycle, []).append(action)
 
-    def hw_event(self, bit, cycle, first=None, certain=None, sure=True):
-        first = cycle + 1 if first is None else first
-        certain = first + STATUS_SLACK if certain is None else certain
-        self.interrupts.event(bit, cycle, first, certain, sure)
+    def hw_event(self, bit, cycle, sure=True):
+        self.interrupts.event(bit, cycle, cycle + STATUS_LAG, cycle + STATUS_LAG, sure)
 
     def status_set(self, timeline, cycle, value):
-        timeline.set(cycle + 1, cycle + 1 + STATUS_SLACK, value)
+        timeline.set(cycle + STATUS_LAG, cycle + STATUS_LAG, value)
 
     def in_reset(self, end, cycle):
         return cycle < end
@@ -1537,7 +1526,8 @@ class ControlModel:
         count = len(cancelled)
         self.cancel_total = min(COUNT_MAX, self.cancel_total + count)
         self.status_set(self.cancel_cnt, cycle, self.cancel_total)
-        self.hw_event(IRQ_CANCEL, cycle, sure=count > 0)
+        if count:
+            self.hw_event(IRQ_CANCEL, cycle)
         keep_beams = 0
         if keep is not None and keep.kind == KIND_SWAP:
             keep_beams = keep.arg0
@@ -1559,12 +1549,11 @@ class ControlModel:
         if self.load_cycle == cycle:
             first = self.load_frame + 1
             self.arm = False
-            self.arm_reg.set(cycle, cycle + 1 + STATUS_SLACK, 0)
-            self.hw_event(IRQ_TS_LOADED, cycle, first=cycle,
-                          certain=cycle + 1 + STATUS_SLACK)
+            self.arm_reg.set(cycle + 1, cycle + 1, 0)
+            self.hw_event(IRQ_TS_LOADED, cycle)
             self.frame_next = self.load_value + self.frame_len
             if self.frame_len != self.load_frame_len:
-                self.frame_next_reg.set(first, cycle + 1 + STATUS_SLACK,
+                self.frame_next_reg.set(first, cycle + 1 + FRAME_NEXT_SLACK,
                                         self.frame_next if self.frame_len else None)
             marks.append("load")
             self.load_cycle = None
@@ -1577,15 +1566,15 @@ class ControlModel:
             self.load_value = self.ts_load
             self.load_frame_len = self.frame_len
             value = self.ts_load + self.frame_len if self.frame_len else None
-            self.frame_next_reg.set(cycle + 1, self.load_cycle + 1 + STATUS_SLACK, value)
+            self.frame_next_reg.set(cycle + 1, self.load_cycle + 1 + FRAME_NEXT_SLACK, value)
             return
         if frame:
             self.frame_next = now + self.frame_len
-            self.status_set(self.frame_next_reg, cycle,
-                            self.frame_next if self.frame_len else None)
+            self.frame_next_reg.set(cycle + 1, cycle + 1 + FRAME_NEXT_SLACK,
+                                    self.frame_next if self.frame_len else None)
         elif self.frame_len and now == self.frame_next:
             self.frame_next = now + self.frame_len
-            self.status_set(self.frame_next_reg, cycle, self.frame_next)
+            self.frame_next_reg.set(cycle + 1, cycle + 1 + FRAME_NEXT_SLACK, self.frame_next)
 
     def applies_blocked(self, cycle):
         return self.load_cycle is not None and self.load_frame < cycle
@@ -1881,19 +1870,31 @@ class Datapath:
         maybe &= ~sure
         self.counts["OUT_SAT_CNT"] = (sure, maybe)
 
-        # Receive saturation events
-        sat_sure = (self.counts["SAT_CNT"][0].any(axis=1)
-                    | self.counts["OUT_SAT_CNT"][0].any(axis=1))
-        sat_maybe_any = (self.counts["SAT_CNT"][1].any(axis=1)
-                         | self.counts["OUT_SAT_CNT"][1].any(axis=1))
-        sat_maybe_any &= ~sat_sure
+        # Receive saturation events, uncertain where a receive reset meets them in flight
+        ingest_flight = np.zeros(length, dtype=bool)
+        output_flight = np.zeros(length, dtype=bool)
+        for cycle in c.rx_resets[1:]:
+            at = cycle - start
+            ingest_flight[max(at - RX_SAT_INGEST, 0):max(at, 0)] = True
+            output_flight[max(at - RX_SAT_OUTPUT, 0):max(at, 0)] = True
+        any_sat = sat.any(axis=1)
+        ingest_sure = (sat & ~sat_maybe).any(axis=1) & ~ingest_flight
+        ingest_maybe = (sat_maybe.any(axis=1) | (any_sat & ingest_flight)) & ~ingest_sure
+        any_beam_sat = beam_sat.any(axis=1)
+        output_sure = any_beam_sat & self.valid_any & ~out_amb & ~output_flight
+        output_maybe = (out_amb | any_beam_sat) & ~output_sure
 
         # Past the end of the sample logs every cycle may hold a saturation
         missing = c.stop - start + 1 - length
         if missing > 0:
-            sat_sure = np.concatenate([sat_sure, np.zeros(missing, dtype=bool)])
-            sat_maybe_any = np.concatenate([sat_maybe_any, np.ones(missing, dtype=bool)])
-        c.interrupts.bulk_events(IRQ_RX_SAT, sat_sure, sat_maybe_any)
+            none = np.zeros(missing, dtype=bool)
+            every = np.ones(missing, dtype=bool)
+            ingest_sure = np.concatenate([ingest_sure, none])
+            ingest_maybe = np.concatenate([ingest_maybe, every])
+            output_sure = np.concatenate([output_sure, none])
+            output_maybe = np.concatenate([output_maybe, every])
+        c.interrupts.bulk_events(IRQ_RX_SAT, ingest_sure, ingest_maybe, RX_SAT_INGEST)
+        c.interrupts.bulk_events(IRQ_RX_SAT, output_sure, output_maybe, RX_SAT_OUTPUT)
 
         # Output samples
         present = rx_en & self.valid_any[:, None] & ~suppress[:, None]

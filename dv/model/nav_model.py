@@ -10,6 +10,9 @@ GEO_PERIOD = 400
 L_GEO_MAX = 200
 # A status that hardware changes in cycle X reads the new value from X + STATUS_SLACK + 1
 STATUS_SLACK = 2
+# A record rejected in cycle c counts in REJECT_CNT from c + REJECT_LAG, and a
+# counter clear in that same cycle wins
+REJECT_LAG = 3
 COUNT_MAX = 0xFFFF
 RST_LEN = 16
 
@@ -402,7 +405,7 @@ class NavRegs:
         if reject:
             self.reject_cnt = min(COUNT_MAX, self.reject_cnt + 1)
             self.reject_times.append(c)
-            control.hw_event(IRQ_NAV_REJECT, c, first=c + 1, certain=c + 1 + STATUS_SLACK)
+            control.hw_event(IRQ_NAV_REJECT, c + 1)
             return
         rec = {"cycle": c, "age0": now - t_rec, "p": p_rec, "v": v_rec, "a": a_rec}
         self.judge_held = rec
@@ -419,9 +422,9 @@ class NavRegs:
         if stale != self.stale or alarm != self.alarm:
             self.flag_changes.append((c, stale, alarm))
             if stale and not self.stale:
-                control.hw_event(IRQ_NAV_STALE, c, first=c, certain=c + STATUS_SLACK)
+                control.hw_event(IRQ_NAV_STALE, c - 1)
             if alarm and not self.alarm:
-                control.hw_event(IRQ_NAV_ALARM, c, first=c, certain=c + STATUS_SLACK)
+                control.hw_event(IRQ_NAV_ALARM, c - 1)
         self.stale = stale
         self.alarm = alarm
 
@@ -497,11 +500,8 @@ class NavRegs:
     def _reject_value(self, cycle):
         index = bisect.bisect_right(self.count_clears, cycle) - 1
         cleared = self.count_clears[index]
-        sure = sum(1 for t in self.reject_times if cleared <= t and t + 1 + STATUS_SLACK <= cycle)
-        maybe = sum(1 for t in self.reject_times if cleared - STATUS_SLACK - 1 <= t < cycle)
-        sure = min(sure, COUNT_MAX)
-        maybe = min(maybe, COUNT_MAX)
-        return sure if sure == maybe else None
+        count = sum(1 for t in self.reject_times if cleared < t + REJECT_LAG <= cycle)
+        return min(count, COUNT_MAX)
 
     def _mast_value(self, cycle):
         value = None
@@ -516,13 +516,10 @@ class NavRegs:
 
     def _flag_value(self, cycle):
         stale = alarm = False
-        certain = True
         for first, s, a in self.flag_changes:
             if first <= cycle:
                 stale, alarm = s, a
-            if abs(cycle - first) <= STATUS_SLACK:
-                certain = False
-        return (stale, alarm) if certain else None
+        return stale, alarm
 
     def read(self, where, event, cycle, control):
         """(resp, value, mask) of a read that samples cycle; bounded values go to checks."""

@@ -674,7 +674,7 @@ def test_irq_through_registers():
     stim = m.Stimulus(params, 200)
     stim.write(20, 0x028, 1 << m.IRQ_LATE)
     judged = push(stim, 30, m.KIND_NCO, ts=5)
-    stim.read(judged + 1 + m.STATUS_SLACK + 1, 0x020)
+    stim.read(judged + m.STATUS_LAG + 1, 0x020)
     stim.write(100, 0x020, 1)
     stim.write(120, 0x02C, 1)
     stim.write(140, 0x024, 0)
@@ -682,8 +682,58 @@ def test_irq_through_registers():
     stim.write(160, 0x02C, 1)
     log = run(stim)
     edges = [(e.cycle, e.value) for e in log.events if e.kind == "IRQ"]
-    assert edges == [(judged + 2, 1), (101, 0), (121, 1), (151, 0)]
-    assert read_at(log, judged + 1 + m.STATUS_SLACK + 1).data == 1
+    assert edges == [(judged + m.STATUS_LAG + 1, 1), (101, 0), (121, 1), (151, 0)]
+    assert read_at(log, judged + m.STATUS_LAG + 1).data == 1
+
+
+def test_status_exact_cycles():
+    params = m.Params(n_elem=2, n_beam=1, n_tap=1)
+    lag = m.STATUS_LAG
+    reads = {}
+
+    # A late push, its status bit and registers one cycle before and at E + 2
+    stim = m.Stimulus(params, 300)
+    judged = push(stim, 30, m.KIND_NCO, ts=5)
+    for offset in (lag - 1, lag):
+        stim.read(judged + offset + 1, 0x020)
+        stim.read(judged + offset + 1, 0x06C)
+        stim.read(judged + offset + 1, SEQ_STATUS)
+
+    # A saturating element sample and the receive saturation bit
+    sample = 150
+    stim.samples(sample, np.full((1, 2), 32767), np.zeros((1, 2)))
+    stim.write(sample - 40, 0x804, 0x1FFFF)
+    for offset in (m.RX_SAT_INGEST + lag - 1, m.RX_SAT_INGEST + lag):
+        stim.read(sample + offset + 1, 0x020)
+    log = run(stim)
+    result = m.predict(log)
+    for read in result.reads:
+        reads[(read.event.addr, read.event.cycle - m.READ_LAG + 1)] = read
+
+    def status(addr, cycle):
+        read = reads[(addr, cycle + 1)]
+        assert read.mask == 0xFFFFFFFF, (addr, cycle)
+        return read.value
+
+    assert status(0x020, judged + lag - 1) & 1 == 0
+    assert status(0x020, judged + lag) & 1 == 1
+    assert status(0x06C, judged + lag - 1) == 0
+    assert status(0x06C, judged + lag) == 5
+    assert status(SEQ_STATUS, judged + lag - 1) >> 8 & 1 == 0
+    assert status(SEQ_STATUS, judged + lag) >> 8 & 1 == 1
+    bit = 1 << m.IRQ_RX_SAT
+    assert status(0x020, sample + m.RX_SAT_INGEST + lag - 1) & bit == 0
+    assert status(0x020, sample + m.RX_SAT_INGEST + lag) & bit == bit
+
+
+def test_status_enable_of_the_cycle_after_the_event():
+    for enable_off, expected in ((1, 0), (2, 1)):
+        irq = m.InterruptModel(0, 50)
+        irq.set_status_enable(10 + enable_off, 0)
+        irq.event(m.IRQ_LATE, 10, 10 + m.STATUS_LAG, 10 + m.STATUS_LAG)
+        irq.run()
+        value, known = irq.status(20)
+        assert known & 1 and value & 1 == expected
 
 
 # ---------------------------------------------------------------------------
