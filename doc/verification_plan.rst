@@ -132,6 +132,11 @@ design from random register values.
      - ``ctl_same_ts``
    * - Shadow states and access rules
      - ``ctl_shadow``, ``ctl_shadow_bits``
+   * - A ready mark from software against a generator run of the same
+       beam: judged in the cycle before the run's start, in its start
+       cycle, mid-run before its writes and amid them, in its last write,
+       in its ready mark and in the cycle after
+     - ``ctl_shadow_gen``
    * - Timestamp loads, also inside the apply lead
      - ``ctl_tsload``, ``ctl_tsload_lead``, ``rx_ts_load``
    * - Resets alone, in traffic, with an access right after
@@ -140,6 +145,18 @@ design from random register values.
    * - Registers, responses, interrupts
      - ``ctl_regs``, ``ctl_reg_errors``, ``ctl_axi_order``,
        ``ctl_w1c_collide``, ``ctl_int_force``, ``ctl_irq``
+
+``ctl_shadow_gen`` re-steers beam 0 and then beam 1, whose run waits for
+beam 0's and so starts in a cycle that the interface specification fixes,
+and aims one ``SHADOW_CTRL.READY`` write of beam 1 at each of those cycles in
+turn. The write amid the coefficient writes is placed from where beam 0's run
+wrote its own. The test watches the generator's ``gen_busy``, ``gen_wr_en``,
+``gen_shift_wr_en`` and ``gen_ready`` through hierarchical references and
+fails when a run starts, writes or marks its shadow off the specified
+cycles. The model predicts each write's response and the shadow states
+from the same rules, judges both generated banks against the generator's
+steering rules from their read-back, and checks every ``m_beam`` sample
+after the two shadows are swapped in.
 
 Adaptive loop, transmit and navigation tests
 --------------------------------------------

@@ -36,6 +36,10 @@ STATUS_LAG = 2
 RX_SAT_INGEST = 5
 RX_SAT_OUTPUT = L_RX - 2
 
+# A generator run of a re-steer takes its request at the earliest in the cycle
+# after it, and holds the shadow from that start cycle to its ready mark
+GEN_RUN_EXTRA = 109
+
 # FRAME_NEXT has no fixed cycle after a boundary, so a change may read the old
 # value for this many cycles after the first that can show the new one
 FRAME_NEXT_SLACK = 1
@@ -996,6 +1000,12 @@ class ControlModel:
         self.nco_freq = [0] * n_beam
         self.nco_rate = [0] * n_beam
 
+        # Generator runs of re-steer requests, while no training or automatic mode can start one
+        self.gen_pending = {}
+        self.gen_runs = []
+        self.gen_current = None
+        self.gen_known = True
+
         # Registers that hardware changes
         self.seq_count = Timeline(0)
         self.seq_outcome = Timeline(0)
@@ -1121,12 +1131,16 @@ class ControlModel:
             _, bank, beam = where[:3]
             if bank == self.master[beam] or self.shadow[beam] != FREE:
                 return SLVERR
+            if self.generator_holds(beam, event.cycle - 1):
+                return SLVERR
             return OKAY
         name = where[1]
         if name in ("SHIFT0", "SHIFT1"):
             beam = where[2]
             bank = 0 if name == "SHIFT0" else 1
             if bank == self.master[beam] or self.shadow[beam] != FREE:
+                return SLVERR
+            if self.generator_holds(beam, event.cycle - 1):
                 return SLVERR
             return OKAY
         if name == "SKEW":
@@ -1136,6 +1150,8 @@ class ControlModel:
             bits = event.data & strobe_mask(event.strb)
             for beam in range(self.params.n_beam):
                 if bits >> beam & 1 and self.shadow[beam] != FREE:
+                    return SLVERR
+                if bits >> beam & 1 and self.generator_holds(beam, event.cycle - 1):
                     return SLVERR
                 if bits >> (8 + beam) & 1 and self.shadow[beam] != READY:
                     return SLVERR
@@ -1150,6 +1166,7 @@ class ControlModel:
             return
         if where[0] == "adapt":
             self.adapt.apply_write(where, event, resp, cycle, self)
+            self.generator_request(where, event, resp, cycle)
             return
         if where[0] == "nav":
             self.nav.apply_write(where, event, resp, cycle, self)
@@ -1203,6 +1220,8 @@ class ControlModel:
         if name == "CTRL":
             self.ctrl = merge(self.ctrl, data, strb, 0x6)
             self.adapt.ctrl_written(cycle, self.ctrl)
+            if self.ctrl & 4:
+                self.gen_known = False
         elif name == "RESET":
             if bits & 1 and not self.in_reset(self.rx_end, cycle):
                 self.rx_end = cycle + RST_LEN
@@ -1259,10 +1278,71 @@ class ControlModel:
         elif name == "SHADOW_CTRL":
             state = list(self.judged_shadow)
             for beam in range(n_beam):
-                if bits >> beam & 1 and state[beam] == FREE:
+                if bits >> beam & 1 and state[beam] == FREE and not self.generator_holds(
+                        beam, cycle - 1):
                     self.shadow[beam] = READY
                 if bits >> (8 + beam) & 1 and state[beam] == READY:
                     self.shadow[beam] = FREE
+
+    # Generator runs
+
+    def generator_request(self, where, event, resp, cycle):
+        """Re-steer requests, and the settings that let the generator run unseen."""
+        if resp != OKAY or where[1] != "beam":
+            return
+        name, beam = where[2], where[3]
+        bits = event.data & strobe_mask(event.strb)
+        if name == "TRAIN_CFG" and self.adapt.beams[beam]["TRAIN_CFG"] & adapt_model.TRAIN_CFG_EN:
+            self.gen_known = False
+        if name != "TRAIN_CTRL" or not bits & 1 or not self.gen_known:
+            return
+        running = self.gen_current is not None and self.gen_current["beam"] == beam
+        if self.shadow[beam] != FREE or running:
+            return
+        self.gen_pending.setdefault(beam, cycle)
+
+    def generator_holds(self, beam, cycle):
+        return any(run["beam"] == beam and run["start"] <= cycle <= run["ready"]
+                   for run in self.gen_runs)
+
+    def generator_step(self, cycle):
+        """Take the lowest pending re-steer once the generator is idle."""
+        current = self.gen_current
+        if current is not None and cycle <= current["ready"]:
+            return
+        self.gen_current = None
+        for beam in sorted(self.gen_pending):
+            if self.gen_pending[beam] >= cycle:
+                continue
+            del self.gen_pending[beam]
+            if self.shadow[beam] != FREE:
+                continue
+            params = self.params
+            length = 2 * params.n_elem * params.n_tap + params.n_elem + GEN_RUN_EXTRA
+            run = {"beam": beam, "start": cycle, "ready": cycle + 1 + length}
+            self.gen_runs.append(run)
+            self.gen_current = run
+            self.later(run["ready"] + 1, self._generator_mark(run))
+            return
+
+    def _generator_mark(self, run):
+        def action():
+            beam = run["beam"]
+            if run.get("stopped") or self.shadow[beam] != FREE:
+                return
+            self.shadow[beam] = READY
+            self.adapt.unknown_banks.add((1 - self.master[beam], beam))
+            self.adapt.marks.append((run["ready"] + 1, beam))
+        return action
+
+    def generator_reset(self, cycle):
+        """A control-plane reset drops every request and stops the run."""
+        self.gen_pending = {}
+        current = self.gen_current
+        if current is not None and cycle <= current["ready"]:
+            current["stopped"] = True
+            current["ready"] = cycle - 1
+        self.gen_current = None
 
     # Reads
 
@@ -1293,7 +1373,9 @@ class ControlModel:
             self.reads.append(ReadPrediction(event, OKAY, value))
             return
         kind, name, index = (where + (None,))[:3]
-        if self.adapt.learn_register(self, event, name, index, cycle):
+        if name == "SHADOW_STATE" and self.gen_known:
+            pass
+        elif self.adapt.learn_register(self, event, name, index, cycle):
             self.reads.append(ReadPrediction(event, OKAY, 0, 0, note="generated"))
             return
         value = self.register_value(kind, name, index, cycle)
@@ -1611,10 +1693,13 @@ class ControlModel:
             for action in self.pending.pop(cycle, []):
                 action()
 
-            # Write effects
+            # Write effects, then the generator on the shadow states they leave
             for event, resp in zip(writes, decisions):
                 self.write_resp[id(event)] = resp
                 self.apply_write(event, resp, cycle)
+            if self.ctl_start == cycle:
+                self.generator_reset(cycle)
+            self.generator_step(cycle)
 
             # Reads that sample this cycle
             for event in self.reads_at.get(cycle + READ_LAG, []):

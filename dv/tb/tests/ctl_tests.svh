@@ -2711,6 +2711,201 @@ endtask
 
 // Run a test by name
 
+// Generator runs meeting software's ready mark
+
+localparam int CTL_GEN_PACE = 0;
+localparam int CTL_GEN_BEAM = 1;
+localparam int CTL_GEN_RUN = 2 * N_ELEM * N_TAP + N_ELEM + 109;
+
+// Generator activity of each beam, seen through the design's own signals
+bit ctl_gen_watch = 0;
+longint ctl_gen_rise[4];
+longint ctl_gen_ready[4];
+longint ctl_gen_shift[4];
+longint ctl_gen_first_write[4];
+longint ctl_gen_last_write[4];
+int ctl_gen_writes[4];
+logic [3:0] ctl_gen_busy_last = '0;
+
+always @(posedge clk) begin
+  longint c;
+  logic [3:0] busy;
+  if (ctl_gen_watch && rst_n && u_log.cyc > 0) begin
+    c = longint'(u_log.cyc) - 1;
+    busy = 4'(u_dut.gen_busy);
+    for (int b = 0; b < N_BEAM; b++) begin
+      if (busy[b] && !ctl_gen_busy_last[b]) ctl_gen_rise[b] = c;
+      if (u_dut.gen_ready[b]) ctl_gen_ready[b] = c;
+      if (u_dut.gen_wr_en && int'(u_dut.gen_wr_beam) == b) begin
+        if (ctl_gen_writes[b] == 0) ctl_gen_first_write[b] = c;
+        ctl_gen_last_write[b] = c;
+        ctl_gen_writes[b]++;
+      end
+      if (u_dut.gen_shift_wr_en && int'(u_dut.gen_wr_beam) == b) ctl_gen_shift[b] = c;
+    end
+    ctl_gen_busy_last = busy;
+  end
+end
+
+function automatic void ctl_gen_clear();
+  for (int b = 0; b < 4; b++) begin
+    ctl_gen_rise[b] = -1;
+    ctl_gen_ready[b] = -1;
+    ctl_gen_shift[b] = -1;
+    ctl_gen_first_write[b] = -1;
+    ctl_gen_last_write[b] = -1;
+    ctl_gen_writes[b] = 0;
+  end
+endfunction
+
+// Check a beam's run against the start and ready-marking cycles of the specification
+function automatic void ctl_gen_expect_run(int beam, longint start, longint ready, string what);
+  if (ctl_gen_rise[beam] != start + 1 || ctl_gen_ready[beam] != ready ||
+      ctl_gen_shift[beam] != ready - 1 || ctl_gen_writes[beam] != N_ELEM * N_TAP ||
+      ctl_gen_first_write[beam] <= start || ctl_gen_last_write[beam] >= ready - 1)
+    $error(
+        "[%0d] ctl: %s run of beam %0d: busy from %0d, %0d writes %0d to %0d, shift %0d, ready %0d; expected busy from %0d, shift %0d, ready %0d",
+        cyc_now(), what, beam, ctl_gen_rise[beam], ctl_gen_writes[beam],
+        ctl_gen_first_write[beam], ctl_gen_last_write[beam], ctl_gen_shift[beam],
+        ctl_gen_ready[beam], start + 1, ready - 1, ready);
+endfunction
+
+// Write so that the judgement falls in a given cycle, and check the response
+task automatic ctl_gen_wr_judged(input logic [15:0] addr, input logic [31:0] data,
+                                 input longint unsigned judge_cycle,
+                                 input logic [1:0] expect_resp, input string what);
+  logic [1:0] resp;
+  if (ctl_write_lat < 0) ctl_learn_write_lat();
+  ctl_wait_until(judge_cycle + 1 - ctl_write_lat, what);
+  axil_write(addr, data, 4'hF, resp);
+  if (longint'(b_last_cyc) != judge_cycle + 1)
+    $error("[%0d] ctl: %s meant to be judged in cycle %0d, BVALID rose in %0d", cyc_now(), what,
+           judge_cycle, b_last_cyc);
+  if (resp !== expect_resp)
+    $error("[%0d] ctl: %s response %0d, expected %0d", b_last_cyc, what, resp, expect_resp);
+endtask
+
+// Random coefficients and shifts in a beam's free shadow, which a whole run replaces
+task automatic ctl_gen_fill_own(input int beam);
+  int bank;
+  bank = 1 - ctl_master[beam];
+  for (int e = 0; e < N_ELEM; e++)
+    for (int k = 0; k < N_TAP; k++)
+      for (int part = 0; part < 2; part++)
+        ctl_wr(ctl_coef_reg(bank, beam, e, k, part), 32'(18'($urandom)));
+  ctl_wr(ctl_beam_reg(beam, bank ? CTL_BEAM_SHIFT1 : CTL_BEAM_SHIFT0), {
+         8'd0, 8'($urandom_range(64, 255)), 3'd0, 5'd24, 3'd0, 5'd17});
+endtask
+
+// Read a beam's shadow back, so the checker learns what the generator left there
+task automatic ctl_gen_read_shadow(input int beam);
+  int bank;
+  logic [31:0] data;
+  bank = 1 - ctl_master[beam];
+  for (int e = 0; e < N_ELEM; e++)
+    for (int k = 0; k < N_TAP; k++)
+      for (int part = 0; part < 2; part++) ctl_rd(ctl_coef_reg(bank, beam, e, k, part), data);
+  ctl_rd(ctl_beam_reg(beam, bank ? CTL_BEAM_SHIFT1 : CTL_BEAM_SHIFT0), data);
+endtask
+
+// A re-steer of the pacing beam, then one of the beam under test that waits for it, and a
+// READY write of that beam judged at an offset from its run: 0 the cycle before the run's
+// start, 1 the start, 2 mid-run before the writes, 3 the run's last write, 4 the ready mark,
+// 5 the cycle after, 6 between the coefficient writes, placed from the pacing run's writes
+task automatic ctl_gen_case(input int where);
+  string names[7] = '{"before the start", "at the start", "mid-run", "at the last write",
+                      "at the ready mark", "after the ready mark", "between the writes"};
+  logic [31:0] state;
+  longint pace_request, pace_start, pace_ready;
+  longint beam_request, beam_start, beam_ready;
+  longint judge;
+  bit applies;
+  int expect_state[4];
+
+  // Both shadows free, the tested one with coefficients of its own
+  ctl_gen_fill_own(CTL_GEN_BEAM);
+  for (int b = 0; b < 2; b++)
+    ctl_wr(ctl_beam_reg(b, CTL_BEAM_DIR), {16'd0, 16'($urandom_range(0, 26000) - 13000)});
+  ctl_gen_clear();
+
+  // Two re-steers, the second one waiting for the generator
+  ctl_wr(ctl_beam_reg(CTL_GEN_PACE, CTL_BEAM_TRAIN_CTRL), 32'd1);
+  pace_request = longint'(b_last_cyc);
+  measure($sformatf("ADAPT_RESTEER %0d %0d", CTL_GEN_PACE, pace_request));
+  ctl_wr(ctl_beam_reg(CTL_GEN_BEAM, CTL_BEAM_TRAIN_CTRL), 32'd1);
+  beam_request = longint'(b_last_cyc);
+  pace_start = pace_request + 1;
+  pace_ready = pace_start + 1 + CTL_GEN_RUN;
+  beam_start = pace_ready + 1;
+  beam_ready = beam_start + 1 + CTL_GEN_RUN;
+  case (where)
+    0: judge = beam_start - 1;
+    1: judge = beam_start;
+    2: judge = beam_start + 1 + CTL_GEN_RUN / 2;
+    3: judge = beam_ready - 1;
+    4: judge = beam_ready;
+    5: judge = beam_ready + 1;
+    default: begin
+      ctl_wait_until(longint'(pace_ready) - 8, "the pacing run's writes");
+      if (ctl_gen_writes[CTL_GEN_PACE] != N_ELEM * N_TAP)
+        $error("[%0d] ctl: pacing run wrote %0d coefficients", cyc_now(),
+               ctl_gen_writes[CTL_GEN_PACE]);
+      judge = beam_start + (ctl_gen_first_write[CTL_GEN_PACE] - pace_start) + N_ELEM * N_TAP / 2;
+    end
+  endcase
+  applies = (where == 0);
+  $display("[%0d] ctl: READY of beam %0d %s, judged in %0d (run %0d to %0d)", cyc_now(),
+           CTL_GEN_BEAM, names[where], judge, beam_start, beam_ready);
+  ctl_gen_wr_judged(CTL_REG_SHADOW_CTRL, 32'd1 << CTL_GEN_BEAM, longint'(judge),
+                    applies ? CTL_OKAY : CTL_SLVERR, names[where]);
+
+  // The shadow stays free to the ready mark unless the write applied
+  if (!applies && judge + 1 < beam_ready - 8) begin
+    ctl_rd(CTL_REG_SHADOW_STATE, state);
+    if (state[2*CTL_GEN_BEAM+:2] !== 2'(CTL_FREE))
+      $error("[%0d] ctl: beam %0d shadow %0d during its run, expected free", r_last_cyc,
+             CTL_GEN_BEAM, state[2*CTL_GEN_BEAM+:2]);
+  end
+  ctl_wait_until(longint'(beam_ready) + 8, "end of the runs");
+  ctl_gen_expect_run(CTL_GEN_PACE, pace_start, pace_ready, "pacing");
+  if (applies) begin
+    if (ctl_gen_rise[CTL_GEN_BEAM] >= 0 || ctl_gen_writes[CTL_GEN_BEAM] != 0)
+      $error("[%0d] ctl: beam %0d ran after its shadow was marked ready", cyc_now(), CTL_GEN_BEAM);
+  end else begin
+    ctl_gen_expect_run(CTL_GEN_BEAM, beam_start, beam_ready, names[where]);
+    measure($sformatf("ADAPT_RESTEER %0d %0d", CTL_GEN_BEAM, beam_request));
+  end
+
+  // Both shadows ready, read back, then swapped in
+  for (int b = 0; b < 4; b++) expect_state[b] = -1;
+  expect_state[CTL_GEN_PACE] = CTL_READY;
+  expect_state[CTL_GEN_BEAM] = CTL_READY;
+  ctl_expect_shadows(expect_state, "after the runs");
+  ctl_gen_read_shadow(CTL_GEN_PACE);
+  ctl_gen_read_shadow(CTL_GEN_BEAM);
+  ctl_command(CTL_KIND_SWAP, 0, 1, '0, 32'd3, 32'd0);
+  ctl_wait_now(ctl_ins_t - CTL_A + 2);
+  ctl_master[CTL_GEN_PACE] ^= 1;
+  ctl_master[CTL_GEN_BEAM] ^= 1;
+  ctl_wait_now(ctl_ins_t - CTL_A + CTL_GUARD_LEN + 4);
+  expect_state[CTL_GEN_PACE] = CTL_FREE;
+  expect_state[CTL_GEN_BEAM] = CTL_FREE;
+  ctl_expect_shadows(expect_state, "after the swap");
+  wait_cycles(300);
+endtask
+
+task automatic ctl_test_shadow_gen();
+  int order[7] = '{0, 1, 2, 3, 4, 5, 6};
+  if (N_BEAM < 2) begin
+    $error("[%0d] ctl: ctl_shadow_gen needs two beams", cyc_now());
+    return;
+  end
+  ctl_gen_watch = 1;
+  elem_random(80);
+  order.shuffle();
+  foreach (order[i]) ctl_gen_case(order[i]);
+endtask
+
 task automatic run_ctl_test(input string name, output bit found);
   found = 1;
   $display("[%0d] ctl: test %s starts", cyc_now(), name);
@@ -2734,6 +2929,7 @@ task automatic run_ctl_test(input string name, output bit found);
     "ctl_w1c_collide": ctl_test_w1c_collide();
     "ctl_int_force": ctl_test_int_force();
     "ctl_irq": ctl_test_irq();
+    "ctl_shadow_gen": ctl_test_shadow_gen();
     default: found = 0;
   endcase
   if (found) $display("[%0d] ctl: test %s body done", cyc_now(), name);
