@@ -6,6 +6,7 @@ import os
 import numpy as np
 
 import adapt_model
+import auto_model
 import nav_model
 
 # Fixed timing
@@ -312,29 +313,33 @@ def cordic_sincos(phase):
     return cos, sin
 
 
-def nco_phase(cycles, loads):
+def nco_phase(cycles, loads, phase0=0):
     """Phase of one NCO for sample cycles 0 .. cycles - 1.
 
     loads is a list of (cycle, frequency word, rate) sorted by cycle, each
-    setting f[cycle] and r[cycle]. Phase, frequency and rate start at 0.
+    setting f[cycle] and r[cycle]. Phase, frequency and rate start at 0, or
+    for a window of a longer run at phase0 and the last load before it.
     """
     phase = np.zeros(cycles, dtype=np.int64)
     if cycles == 0:
         return phase
     freq = np.zeros(cycles, dtype=np.int64)
     mask56 = (1 << 56) - 1
-    bounds = [(0, 0, 0)] + [ld for ld in loads if 0 <= ld[0] < cycles]
+    before = [ld for ld in loads if ld[0] < 0]
+    bounds = [before[-1] if before else (0, 0, 0)] + [ld for ld in loads if 0 <= ld[0] < cycles]
     for index, (first, word, rate) in enumerate(bounds):
         last = bounds[index + 1][0] if index + 1 < len(bounds) else cycles
-        if last <= first:
+        low = max(first, 0)
+        if last <= low:
             continue
-        steps = np.arange(last - first, dtype=np.int64)
+        steps = np.arange(low - first, last - first, dtype=np.int64)
         rate = signed_int(rate, 32)
-        freq[first:last] = ((word & 0xFFFFFFFF) << 24) + rate * steps & mask56
+        freq[low:last] = ((word & 0xFFFFFFFF) << 24) + rate * steps & mask56
 
     # Accumulate the frequency word, modulo 2^32
     increment = (freq >> 24).astype(np.uint64)
-    total = np.cumsum(increment, dtype=np.uint64)
+    total = np.cumsum(increment, dtype=np.uint64) + np.uint64(phase0 & 0xFFFFFFFF)
+    phase[0] = phase0 & 0xFFFFFFFF
     phase[1:] = (total[:-1] & np.uint64(0xFFFFFFFF)).astype(np.int64)
     return phase
 
@@ -539,8 +544,8 @@ class InterruptModel:
         if first <= self.stop:
             self.early[self._index(first)] |= 1 << bit
 
-    def bulk_events(self, bit, sure, maybe, lag):
-        """Per-sample events: bool arrays over the epoch's cycles, event cycle lag later."""
+    def bulk_events(self, bit, sure, maybe, lag=0):
+        """Events of bool arrays over the epoch's cycles, each event lag cycles later."""
         self.bulk.append((bit, np.asarray(sure, bool), np.asarray(maybe, bool), lag))
 
     def write_clear(self, cycle, bits):
@@ -884,6 +889,10 @@ def read_log(folder):
     if np.any(late):
         raise LogError("%s: output sample at or after SAMPLES_UNTIL" % os.path.join(
             folder, "out.txt"))
+    try:
+        log.auto = auto_model.AutoLog.read(folder, params.n_beam, params.n_elem)
+    except (auto_model.AutoLogError, OSError) as error:
+        raise LogError(str(error))
     if values.get("LOG_TX") == "1":
         import tx_model
         log.tx = tx_model.read_tx_log(folder, params)
@@ -1038,6 +1047,11 @@ class ControlModel:
         self.deferred = []
         self.pending = {}
 
+        # Automatic mode from the monitors' logs, attached before run
+        self.auto = None
+        self.boundary_ts = set()
+        self.cancel_cycles = []
+
         # Events of this epoch by cycle
         self.writes_at = {}
         self.reads_at = {}
@@ -1133,7 +1147,7 @@ class ControlModel:
                 return SLVERR
             if self.generator_holds(beam, event.cycle - 1):
                 return SLVERR
-            return OKAY
+            return self.generator_judge(event, beam)
         name = where[1]
         if name in ("SHIFT0", "SHIFT1"):
             beam = where[2]
@@ -1142,7 +1156,7 @@ class ControlModel:
                 return SLVERR
             if self.generator_holds(beam, event.cycle - 1):
                 return SLVERR
-            return OKAY
+            return self.generator_judge(event, beam)
         if name == "SKEW":
             value = merge(self.skew[where[2]], event.data, event.strb, 0xF)
             return SLVERR if value > SKEW_MAX else OKAY
@@ -1159,6 +1173,15 @@ class ControlModel:
         if name == "CMD_PUSH":
             return self.push_resp.get(event.cycle, OKAY)
         return OKAY
+
+    def generator_judge(self, event, beam):
+        """Refuse a shadow write while the generator writes that beam, open at its edges."""
+        if self.auto is None or not self.nav.auto(event.cycle):
+            return OKAY
+        busy = [self.auto.log.busy_at(c) >> beam & 1 for c in range(event.cycle - 2, event.cycle + 1)]
+        if all(busy):
+            return SLVERR
+        return OKAY if not any(busy) else None
 
     def apply_write(self, event, resp, cycle):
         where = self.decode(event.addr)
@@ -1366,7 +1389,8 @@ class ControlModel:
             return
         if where[0] == "coef":
             _, bank, beam, elem, tap, part = where
-            if self.adapt.learn_coef(self, event, where, cycle):
+            if not self.generator_logged(cycle) and self.adapt.learn_coef(self, event, where,
+                                                                          cycle):
                 self.reads.append(ReadPrediction(event, OKAY, 0, 0, note="generated"))
                 return
             value = int(self.coef[bank, beam, elem, tap, part])
@@ -1375,7 +1399,8 @@ class ControlModel:
         kind, name, index = (where + (None,))[:3]
         if name == "SHADOW_STATE" and self.gen_known:
             pass
-        elif self.adapt.learn_register(self, event, name, index, cycle):
+        elif not self.generator_logged(cycle) and self.adapt.learn_register(self, event, name,
+                                                                             index, cycle):
             self.reads.append(ReadPrediction(event, OKAY, 0, 0, note="generated"))
             return
         value = self.register_value(kind, name, index, cycle)
@@ -1387,6 +1412,10 @@ class ControlModel:
             return
         value, mask = value if isinstance(value, tuple) else (value, 0xFFFFFFFF)
         self.reads.append(ReadPrediction(event, OKAY, value, mask, note=name))
+
+    def generator_logged(self, cycle):
+        """Whether the generator's writes come from its log instead of read-back."""
+        return self.auto is not None and self.nav.auto(cycle)
 
     def register_value(self, kind, name, index, cycle):
         params = self.params
@@ -1543,6 +1572,8 @@ class ControlModel:
         self.status_set(self.last_ins_now, cycle, now)
         self.status_set(self.last_ins_t, cycle, cmd.ts)
         refused = reason != REASON_NONE
+        if self.auto is not None:
+            self.auto.check_response(cycle, SRC_SW, reason)
         self.status_set(self.seq_outcome, cycle, int(refused) << 8 | reason << 9)
         if refused:
             self.hw_event(REASON_IRQ[reason], cycle)
@@ -1557,6 +1588,76 @@ class ControlModel:
                 if cmd.arg0 >> beam & 1:
                     self.later(cycle + 1, self._set_shadow(beam, QUEUED))
         return cmd
+
+    def judge_hw(self, take, cycle, count):
+        """Judge a command of the scheduler or tracker taken in this cycle."""
+        source, kind, beam, immediate, ts, arg0, arg1 = take
+        cmd = Command(ts=ts, kind=kind, beam=beam, immediate=bool(immediate), arg0=arg0,
+                      arg1=arg1, source=source)
+        now = int(self.now)
+        reason = self.sequencer.judge(cmd, now, self.shadow, count)
+        self.auto.check_response(cycle, source, reason)
+        self.auto.hw_commands.append((cycle, now, cmd, reason))
+        if reason != REASON_NONE:
+            self.hw_event(REASON_IRQ[reason], cycle)
+            if reason == REASON_LATE:
+                self.status_set(self.late_ts, cycle, cmd.ts)
+                self.status_set(self.late_cmd, cycle, cmd.kind | cmd.beam << 4
+                                | int(cmd.immediate) << 8 | cmd.source << 16)
+            return None
+        self.sequencer.insert(cmd)
+        if cmd.kind == KIND_SWAP:
+            for index in range(self.params.n_beam):
+                if cmd.arg0 >> index & 1:
+                    self.later(cycle + 1, self._set_shadow(index, QUEUED))
+        return cmd
+
+    def generator_events(self, cycle):
+        """Coefficients, shifts and ready marks of the generator, and the scheduler's discards."""
+        auto = self.auto
+        for item in auto.log.gen.get(cycle, []):
+            kind, beam = item[0], item[1]
+            if kind not in ("R", "B") and beam >= self.params.n_beam:
+                auto.fail(cycle, "generator beam", "< N_BEAM", beam)
+                continue
+            if kind == "B":
+                continue
+            if kind == "R":
+                beam = 0
+            bank = 1 - self.master[beam]
+            if kind in ("C", "S") and self.shadow[beam] != FREE:
+                auto.fail(cycle, "generator write of beam %d" % beam, "free shadow",
+                          "state %d" % self.shadow[beam])
+            if kind == "C":
+                elem, tap, data = item[2:]
+                if elem >= self.params.n_elem or tap >= self.params.n_tap:
+                    auto.fail(cycle, "generator write", "element and tap in the build", (elem, tap))
+                    continue
+                self.coef[bank, beam, elem, tap, 0] = data & COEF_MASK
+                self.coef[bank, beam, elem, tap, 1] = data >> 18 & COEF_MASK
+            elif kind == "S":
+                shift, txg = item[2:]
+                self.shift[beam][bank] = (shift & RX_SHIFT_MASK | (txg & 0x1F) << 8
+                                          | (txg >> 5 & 0xFF) << 16)
+            else:
+                for index in range(self.params.n_beam):
+                    if not item[1] >> index & 1:
+                        continue
+                    if self.shadow[index] != FREE:
+                        auto.fail(cycle, "generator ready mark of beam %d" % index, "free shadow",
+                                  "state %d" % self.shadow[index])
+                    self.later(cycle + 1, self._set_shadow(index, READY, (FREE,)))
+                    auto.gen_marks.append((cycle, index))
+        mask = auto.log.discards.get(cycle, 0)
+        for beam in range(self.params.n_beam):
+            if mask >> beam & 1:
+                if self.shadow[beam] != READY:
+                    auto.fail(cycle, "scheduler discard of beam %d" % beam, "ready shadow",
+                              "state %d" % self.shadow[beam])
+                self.later(cycle + 1, self._set_shadow(beam, FREE, (READY,)))
+
+    def now_at(self, cycle):
+        return int(self.now_trace[cycle - self.start])
 
     def _set_shadow(self, beam, state, only=None):
         def action():
@@ -1604,6 +1705,7 @@ class ControlModel:
         return action
 
     def cancel_queue(self, cycle, keep, to_state):
+        self.cancel_cycles.append(cycle)
         cancelled = self.sequencer.cancel(keep)
         count = len(cancelled)
         self.cancel_total = min(COUNT_MAX, self.cancel_total + count)
@@ -1651,10 +1753,12 @@ class ControlModel:
             self.frame_next_reg.set(cycle + 1, self.load_cycle + 1 + FRAME_NEXT_SLACK, value)
             return
         if frame:
+            self.boundary_ts.add(now)
             self.frame_next = now + self.frame_len
             self.frame_next_reg.set(cycle + 1, cycle + 1 + FRAME_NEXT_SLACK,
                                     self.frame_next if self.frame_len else None)
         elif self.frame_len and now == self.frame_next:
+            self.boundary_ts.add(now)
             self.frame_next = now + self.frame_len
             self.frame_next_reg.set(cycle + 1, cycle + 1 + FRAME_NEXT_SLACK, self.frame_next)
 
@@ -1693,13 +1797,15 @@ class ControlModel:
             for action in self.pending.pop(cycle, []):
                 action()
 
-            # Write effects, then the generator on the shadow states they leave
+            # Write effects, then the generator's, which win over a register write
             for event, resp in zip(writes, decisions):
                 self.write_resp[id(event)] = resp
                 self.apply_write(event, resp, cycle)
             if self.ctl_start == cycle:
                 self.generator_reset(cycle)
             self.generator_step(cycle)
+            if self.auto is not None and self.nav.auto(cycle):
+                self.generator_events(cycle)
 
             # Reads that sample this cycle
             for event in self.reads_at.get(cycle + READ_LAG, []):
@@ -1714,6 +1820,12 @@ class ControlModel:
                 self.cancel_queue(cycle, None, READY)
             inserted = None
             push = self.pushes.get(cycle)
+            if self.auto is not None:
+                for take in self.auto.takes_at(cycle):
+                    if push is not None:
+                        self.auto.fail(cycle, "software insertion", "alone in its cycle",
+                                       "with source %d" % take[0])
+                    inserted = self.judge_hw(take, cycle, count)
             if push is not None:
                 inserted = self.judge_push(push, cycle, count)
             if not self.applies_blocked(cycle) and not load_now:
@@ -1723,6 +1835,11 @@ class ControlModel:
             queued = len(self.sequencer.queue)
             if queued != self.seq_count.last():
                 self.status_set(self.seq_count, cycle, queued)
+
+        # Future boundaries that a queued handover may name
+        if self.frame_len:
+            for step in range(4):
+                self.boundary_ts.add(self.frame_next + step * self.frame_len)
 
 
 # ---------------------------------------------------------------------------
@@ -1751,23 +1868,27 @@ def fill_one(length, start, reset, changes):
 class Datapath:
     """Receive path of one epoch, vectorized over cycles."""
 
-    def __init__(self, params, control, valid, data, stop=None):
+    def __init__(self, params, control, valid, data, stop=None, first=None, base=0,
+                 phase0=None):
         self.params = params
         self.control = control
-        start = control.start
+        start = control.start if first is None else first
         stop = control.stop if stop is None else stop
         self.start = start
         self.length = stop - start + 1
+        self.out_stop = stop
+        self.phase0 = phase0
+        self.windowed = first is not None
         length = self.length
         n_elem = params.n_elem
 
-        # Inputs of this epoch, invalid where the log has none
+        # Inputs of this epoch or window, invalid where the log has none
         inputs = np.zeros((length, n_elem), dtype=np.int64)
         masks = np.zeros(length, dtype=np.int64)
-        have = max(0, min(len(valid), len(data), stop + 1) - start)
+        have = max(0, min(base + len(valid), base + len(data), stop + 1) - start)
         if have:
-            inputs[:have] = data[start:start + have]
-            masks[:have] = valid[start:start + have]
+            inputs[:have] = data[start - base:start - base + have]
+            masks[:have] = valid[start - base:start - base + have]
         self.xi, self.xq = unpack_sample(inputs)
         self.in_valid = (masks[:, None] >> np.arange(n_elem)) & 1 == 1
 
@@ -1827,7 +1948,7 @@ class Datapath:
             changed.setdefault(cycle, set()).update(range(n_elem))
         for cycle in changed:
             first = max(cycle - L_RX, start)
-            if first >= cycle:
+            if first >= cycle or cycle - start >= length:
                 continue
             rows = slice(first - start, cycle - start)
             at = cycle - start
@@ -1846,7 +1967,7 @@ class Datapath:
             discard[max(at, 0):max(at + RST_LEN, 0)] = True
             # The sample in the output register in the reset's first cycle still leaves
             suppress[max(at - L_RX + 1, 0):max(at + RST_LEN, 0)] = True
-            if cycle != start:
+            if cycle != c.start:
                 inflight[max(at - L_RX + 1, 0):max(at, 0)] = True
         yi[discard] = 0
         yq[discard] = 0
@@ -1921,7 +2042,8 @@ class Datapath:
         for beam in range(n_beam):
             loads = sorted(((s - start, w, r) for s, w, r in c.nco_loads[beam]),
                            key=lambda ld: ld[0])
-            phase[:, beam] = nco_phase(length, loads)
+            phase0 = 0 if self.phase0 is None else int(self.phase0[beam])
+            phase[:, beam] = nco_phase(length, loads, phase0)
         self.phase = phase
         cos, sin = cordic_sincos(phase)
         oi, oq, osat = rotate(zi, zq, cos, sin)
@@ -1969,27 +2091,30 @@ class Datapath:
         output_sure = any_beam_sat & self.valid_any & ~out_amb & ~output_flight
         output_maybe = (out_amb | any_beam_sat) & ~output_sure
 
-        # Past the end of the sample logs every cycle may hold a saturation
-        missing = c.stop - start + 1 - length
-        if missing > 0:
-            none = np.zeros(missing, dtype=bool)
-            every = np.ones(missing, dtype=bool)
-            ingest_sure = np.concatenate([ingest_sure, none])
-            ingest_maybe = np.concatenate([ingest_maybe, every])
-            output_sure = np.concatenate([output_sure, none])
-            output_maybe = np.concatenate([output_maybe, every])
-        c.interrupts.bulk_events(IRQ_RX_SAT, ingest_sure, ingest_maybe, RX_SAT_INGEST)
-        c.interrupts.bulk_events(IRQ_RX_SAT, output_sure, output_maybe, RX_SAT_OUTPUT)
+        # Events by their event cycle, and past the end of the sample logs any cycle may hold one
+        total = length if self.windowed else max(length, c.stop - start + 1)
+        sat_sure = np.zeros(total, dtype=bool)
+        sat_maybe_any = np.zeros(total, dtype=bool)
+        for lag, sure, maybe in ((RX_SAT_INGEST, ingest_sure, ingest_maybe),
+                                 (RX_SAT_OUTPUT, output_sure, output_maybe)):
+            count = max(0, min(length, total - lag))
+            sat_sure[lag:lag + count] |= sure[:count]
+            sat_maybe_any[lag:lag + count] |= maybe[:count]
+        sat_maybe_any[length:] = True
+        sat_maybe_any &= ~sat_sure
+        self.sat_events = (sat_sure, sat_maybe_any)
+        if not self.windowed:
+            c.interrupts.bulk_events(IRQ_RX_SAT, sat_sure, sat_maybe_any)
 
         # Output samples
         present = rx_en & self.valid_any[:, None] & ~suppress[:, None]
-        present &= (cycles + L_RX < length)[:, None]
+        present &= (cycles + start + L_RX <= self.out_stop)[:, None]
         rows, port = np.nonzero(present)
         beam = rx_map[rows, port]
         self.outputs = {
             "cycle": rows + start + L_RX,
             "port": port,
-            "tuser": c.now_trace[rows],
+            "tuser": c.now_trace[rows + start - c.start],
             "tid": mast[rows, beam] << 8 | beam,
             "data": pack_sample(oi[rows, beam], oq[rows, beam]),
             "unchecked": out_amb[rows],
@@ -2020,6 +2145,7 @@ class Prediction:
         self.unchecked_regions = []
         self.tx_paths = []
         self.nav_regs = []
+        self.auto = []
 
 
 def epochs_of(log):
@@ -2059,8 +2185,14 @@ def predict(log):
     irq_concrete = np.zeros(end + 1, dtype=np.int8)
     for first, last, events in epochs_of(log):
         control = ControlModel(params, first, last, events)
+        auto_log = getattr(log, "auto", None)
+        if auto_log is not None:
+            control.auto = auto_model.AutoState(auto_log, first, last)
         control.run()
         control.nav.advance(control.stop, control)
+        if control.auto is not None:
+            auto_model.finish(control, params, events)
+            result.auto.append(control.auto)
         result.nav_regs.append(control.nav)
 
         # Samples end at SAMPLES_UNTIL when the bench stopped their logs
@@ -2075,6 +2207,8 @@ def predict(log):
             path = tx_model.TxPath(params, control, datapath, events, log.tx, stop)
             path.run()
             result.tx_paths.append(path)
+        if control.auto is not None and control.nav.auto_from is not None:
+            auto_model.open_irq(control, control.nav.auto_from)
         control.interrupts.run()
         if stop is not None:
             control.interrupts.irq[stop + 1 - control.start:] = -1

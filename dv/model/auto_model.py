@@ -1,0 +1,747 @@
+# Landshut-BF automatic mode: what the scheduler, tracker and generator do
+
+import os
+
+import numpy as np
+
+A = 16
+D_MIN = 20
+L_RX = 28
+KIND_SWAP = 0
+KIND_NCO = 1
+KIND_MAP = 2
+SRC_SW = 0
+SRC_HANDOVER = 1
+SRC_TRACKER = 2
+FREE = 0
+READY = 1
+COEF_MASK = 0x3FFFF
+RX_SHIFT_MASK = 0x1F
+
+# Interrupt bits that the scheduler, tracker and adaptive loop set at times the model leaves open
+IRQ_OPEN_IN_AUTO = ((1 << 8) | (1 << 9) | (1 << 10) | (1 << 11) | (1 << 14) | (1 << 16)
+                    | (1 << 17) | (1 << 18) | (1 << 19))
+
+# Tracker
+TRK_PERIOD = 1 << 18
+LOAD_OFFSET_MIN = 256
+LOAD_WITHIN = 64
+
+FILES = ("cmd.txt", "gen.txt", "discard.txt", "trk.txt")
+
+
+class AutoLogError(Exception):
+    pass
+
+
+def _hex(word, where):
+    try:
+        return int(word, 16)
+    except ValueError:
+        raise AutoLogError("%s: %r is not hexadecimal" % (where, word))
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class AutoLog:
+    """Commands taken by the sequencer, generator writes, discards and the tracker's inputs."""
+
+    def __init__(self, n_beam, n_elem):
+        self.n_beam = n_beam
+        self.n_elem = n_elem
+        self.takes = {}
+        self.responses = {}
+        self.gen = {}
+        self.runs = []
+        self.busy = [(0, 0)]
+        self.discards = {}
+        self.masts = []
+        self.meas = []
+        self.geo = []
+
+    @classmethod
+    def read(cls, folder, n_beam, n_elem):
+        """Read the four files, or return None when the bench wrote none of them."""
+        paths = [os.path.join(folder, name) for name in FILES]
+        present = [os.path.isfile(path) for path in paths]
+        if not any(present):
+            return None
+        if not all(present):
+            missing = [path for path, here in zip(paths, present) if not here]
+            raise AutoLogError("%s missing" % ", ".join(missing))
+        log = cls(n_beam, n_elem)
+        for path in paths:
+            with open(path) as handle:
+                for number, line in enumerate(handle, 1):
+                    words = line.split()
+                    if words:
+                        log._line(words, "%s:%d" % (path, number))
+        return log
+
+    def _line(self, words, where):
+        expected = {"Q": 9, "P": 5, "C": 6, "S": 5, "R": 3, "B": 3, "D": 3, "V": 6, "T": 3,
+                    "U": 7}
+        kind = words[1] if len(words) > 1 else ""
+        if kind == "W":
+            size = 6 + 2 * self.n_elem
+        elif kind == "M":
+            size = 4 + self.n_beam
+        elif kind == "G":
+            size = 2 + 2 * self.n_beam
+        else:
+            size = expected.get(kind)
+        if size is None or len(words) != size:
+            raise AutoLogError("%s: unknown or malformed line" % where)
+        cycle = _hex(words[0], where)
+        fields = [_hex(w, where) for w in words[2:]]
+        if kind == "Q":
+            self.takes.setdefault(cycle, []).append(tuple(fields))
+        elif kind == "P":
+            self.responses[cycle] = tuple(fields)
+        elif kind in ("C", "S", "R"):
+            self.gen.setdefault(cycle, []).append((kind,) + tuple(fields))
+        elif kind in ("W", "T", "U"):
+            self.runs.append((cycle, kind) + tuple(fields))
+        elif kind == "B":
+            self.busy.append((cycle + 1, fields[0]))
+            self.gen.setdefault(cycle, []).append((kind,) + tuple(fields))
+        elif kind == "D":
+            self.discards[cycle] = fields[0]
+        elif kind == "M":
+            self.masts.append((cycle, fields[0], fields[1], fields[2:]))
+        elif kind == "V":
+            self.meas.append((cycle, fields[0], fields[1], signed(fields[2], 16),
+                              signed(fields[3], 32)))
+        else:
+            pairs = [(signed(fields[2 * b], 32), signed(fields[2 * b + 1], 32))
+                     for b in range(self.n_beam)]
+            self.geo.append((cycle, pairs))
+
+    def busy_at(self, cycle):
+        """Generator busy mask in a cycle."""
+        value = 0
+        for first, mask in self.busy:
+            if first > cycle:
+                break
+            value = mask
+        return value
+
+
+class AutoState:
+    """What automatic mode adds to one epoch of the control model."""
+
+    def __init__(self, log, start, stop):
+        self.log = log
+        self.start = start
+        self.stop = stop
+        self.faults = []
+        self.hw_commands = []
+        self.sw_takes = sorted(c for c, takes in log.takes.items()
+                               if start <= c <= stop and any(t[0] == SRC_SW for t in takes))
+        self.gen_marks = []
+        self.gen_active = False
+
+    def fail(self, cycle, what, expected, seen):
+        self.faults.append((cycle, what, expected, seen))
+
+    def takes_at(self, cycle):
+        """Commands of the scheduler and tracker taken in a cycle, as Command arguments."""
+        takes = self.log.takes.get(cycle, [])
+        if len(takes) > 1:
+            self.fail(cycle, "sequencer insertions", "one a cycle",
+                      " ".join("source %d" % t[0] for t in takes))
+        return [t for t in takes if t[0] != SRC_SW]
+
+    def check_response(self, cycle, source, reason):
+        """The outcome logged a cycle after the judgement against the model's."""
+        seen = self.log.responses.get(cycle + 1)
+        expected = (source, int(reason != 0), reason)
+        if seen != expected:
+            self.fail(cycle + 1, "sequencer outcome (source, refused, reason)", expected, seen)
+
+
+def mast_changes(control, log, n_beam):
+    """(cycle, beam, mast) of m_beam_tid: BEAM_CFG outside automatic mode, the scheduler's inside."""
+    changes = []
+    cfg = [0] * n_beam
+    auto = 0
+    masts = [0] * n_beam
+    shown = [0] * n_beam
+    events = [(cycle, 0, beam, value) for cycle, beam, value in control.settings["MAST"]]
+    events += [(cycle, 1, on, values) for cycle, on, _, values in log.masts]
+    for cycle, kind, first, second in sorted(events, key=lambda e: (e[0], e[1])):
+        if kind == 0:
+            cfg[first] = second
+        else:
+            auto = first
+            masts = list(second)
+        for beam in range(n_beam):
+            value = masts[beam] if auto else cfg[beam]
+            if value != shown[beam]:
+                changes.append((cycle, beam, value))
+                shown[beam] = value
+    return changes
+
+
+def open_irq(control, first):
+    """Leave the scheduler's and adaptive loop's interrupt bits open from INIT on."""
+    maybe = control.interrupts.maybe
+    for index in range(max(first - control.start, 0), len(maybe)):
+        maybe[index] |= IRQ_OPEN_IN_AUTO
+
+
+def check_commands(control, state, params):
+    """Each scheduler and tracker command against the rules of its source."""
+    nav = control.nav
+    frame_len = control.frame_len
+    ho_cfg = nav.regs.get("HO_CFG", 0x2F200801) if hasattr(nav, "regs") else 0x2F200801
+    load_offset = max(nav.regs.get("TRK_CFG", 0x10000000) >> 16, LOAD_OFFSET_MIN)
+    meas_cycles = {}
+    for cycle, beam, _, _, _ in state.log.meas:
+        meas_cycles.setdefault(beam, []).append(cycle)
+    boundaries = control.boundary_ts
+    checked = 0
+    for cycle, now, cmd, reason in state.hw_commands:
+        checked += 1
+        if cmd.source == SRC_HANDOVER:
+            if cmd.kind == KIND_SWAP:
+                if cmd.arg0 == 0 or cmd.arg0 & (cmd.arg0 - 1):
+                    state.fail(cycle, "scheduler swap mask", "one beam", "%#x" % cmd.arg0)
+                if not cmd.immediate and cmd.ts not in boundaries:
+                    state.fail(cycle, "scheduler swap timestamp", "immediate or a frame boundary",
+                               cmd.ts)
+                if not cmd.immediate and cmd.ts < now + 32:
+                    state.fail(cycle, "scheduler timed swap", ">= now + 32 = %d" % (now + 32),
+                               cmd.ts)
+            elif cmd.kind == KIND_MAP:
+                if not cmd.immediate and cmd.ts not in boundaries:
+                    state.fail(cycle, "handover map timestamp", "a frame boundary", cmd.ts)
+                if not cmd.immediate and not 64 <= cmd.ts - now <= 2048 + LOAD_WITHIN:
+                    state.fail(cycle, "handover map timestamp", "64 to 2048 samples ahead",
+                               cmd.ts - now)
+                check_map_word(state, cycle, cmd.arg0, params.n_beam)
+            else:
+                state.fail(cycle, "scheduler command kind", "swap or map", cmd.kind)
+        else:
+            if cmd.kind != KIND_NCO or cmd.immediate:
+                state.fail(cycle, "tracker command", "timed NCO load", (cmd.kind, cmd.immediate))
+                continue
+            event = cmd.ts - load_offset
+            on_period = event % TRK_PERIOD == 0
+            times = [c for c in meas_cycles.get(cmd.beam, []) if c <= cycle]
+            on_meas = bool(times) and control.now_at(times[-1]) == event
+            if not on_period and not on_meas:
+                state.fail(cycle, "tracker load timestamp",
+                           "a multiple of 2^18 or a measurement, plus %d" % load_offset, cmd.ts)
+    return checked
+
+
+def check_map_word(state, cycle, word, n_beam):
+    """A scheduler map: every port below N_BEAM enabled, transmit map equal, ports 0 and 1 sent."""
+    rx = word & 0xFF
+    rx_en = word >> 8 & 0xF
+    tx = word >> 16 & 0xFF
+    tx_en = word >> 24 & 0xF
+    ports = (1 << n_beam) - 1
+    mask = (1 << 2 * n_beam) - 1
+    if rx_en & ports != ports or tx & mask != rx & mask or tx_en & ports != 3 & ports:
+        state.fail(cycle, "scheduler map word", "all ports received, tx map equal, ports 0 and 1 sent",
+                   "%08x" % word)
+
+
+def finish(control, params, events):
+    """After the control pass: masts for m_beam_tid, software takes and the commands' rules."""
+    state = control.auto
+    state.control = control
+    state.params = params
+    control.settings["MAST"] = mast_changes(control, state.log, params.n_beam)
+    modelled = sorted(c for c in control.pushes if state.start <= c <= state.stop)
+    if modelled != state.sw_takes:
+        extra = sorted(set(state.sw_takes) ^ set(modelled))
+        state.fail(extra[0] if extra else state.start, "software insertion cycles",
+                   "two cycles before BVALID", "taken in %s" % extra[:4])
+    state.commands_checked = check_commands(control, state, params)
+    state.loads_checked = check_tracker(control, state, params, events)
+
+
+def compare(prediction, tally, log=None):
+    """Faults found while the model took the logged commands and writes, and the banks."""
+    for state in prediction.auto:
+        state.banks_checked = check_generator(state.control, state, state.params, tally)
+        print("check: automatic mode: %d scheduler and tracker commands judged and checked, "
+              "%d tracker loads against the loop, %d generator ready marks, %d banks judged" % (
+                  len(state.hw_commands), getattr(state, "loads_checked", 0),
+                  len(state.gen_marks), state.banks_checked))
+        for fault in state.faults:
+            tally.fail(*fault)
+        if not state.faults:
+            tally.ok()
+    if log is None:
+        return
+    for words, where in log.measures:
+        if words[0] == "HANDOVER_SWAP":
+            measure_handover_swap(words, where, log, prediction, tally)
+
+
+# ---------------------------------------------------------------------------
+# Tracker loads against a float64 loop fed with the logged measurements and predictions
+
+TRK_REGS = {0x0E4: ("HO_CFG", 0x2F200801, 0x7FFFFFFF), 0x0EC: ("TRK_GAIN", 0x053E14F9, 0xFFFFFFFF),
+            0x0F0: ("TRK_CFG", 0x10000000, 0xFFFFFFFF), 0x0F4: ("TRK_ACQ", 0x10C70432, 0xFFFFFFFF)}
+
+
+def _merge(old, data, strb, field):
+    mask = 0
+    for byte in range(4):
+        if strb >> byte & 1:
+            mask |= 0xFF << (8 * byte)
+    return (old & ~mask | data & mask) & field
+
+
+def tracker_config(events, start):
+    """(cycle, settings) after every accepted write of the tracker's registers, and restarts."""
+    values = {name: reset for name, reset, _ in TRK_REGS.values()}
+    timeline = [(start, dict(values))]
+    restarts = []
+    for event in events:
+        if event.kind != "W" or event.resp != 0:
+            continue
+        if event.addr in TRK_REGS:
+            name, _, field = TRK_REGS[event.addr]
+            values[name] = _merge(values[name], event.data, event.strb, field)
+            timeline.append((event.cycle, dict(values)))
+        elif event.addr == 0x0E0 and event.data & event.strb & 1 and event.data & 2:
+            restarts.append(event.cycle)
+    return timeline, restarts
+
+
+def loop_settings(values):
+    gain = values["TRK_GAIN"]
+    cfg = values["TRK_CFG"]
+    acq = values["TRK_ACQ"]
+    ho_cfg = values["HO_CFG"]
+    return {"kp": gain & 0xFFFF, "ki": gain >> 16, "kr": cfg & 0xFFFF,
+            "load_offset": max(cfg >> 16, LOAD_OFFSET_MIN), "acq_thresh": acq & 0xFFFF,
+            "exit_thresh": acq >> 16, "acq_shift": ho_cfg >> 28 & 7, "trk_en": ho_cfg >> 24 & 0xF}
+
+
+def word_distance(seen, expected):
+    return abs((seen - expected + (1 << 31)) % (1 << 32) - (1 << 31))
+
+
+def check_tracker(control, state, params, events):
+    """Replay every tracked beam's loop and judge each tracker load's frequency and rate."""
+    import copy
+    import bisect
+    import nav_model
+
+    log = state.log
+    start, stop = control.start, control.stop
+    timeline, restarts = tracker_config(events, start)
+    config_cycles = [cycle for cycle, _ in timeline]
+
+    def settings(cycle):
+        return loop_settings(timeline[bisect.bisect_right(config_cycles, cycle) - 1][1])
+
+    trace = control.now_trace.astype(np.int64)
+    jumps = np.nonzero(np.diff(trace) != 1)[0] + 1
+    loads = [(int(index) + start, int(trace[index] - trace[index - 1] - 1)) for index in jumps]
+    periods = np.nonzero(trace % TRK_PERIOD == 0)[0] + start
+    geo = [(c, pairs) for c, pairs in log.geo if start <= c <= stop]
+    geo_cycles = [c for c, _ in geo]
+    posted = {}
+    for cycle, now, cmd, reason in state.hw_commands:
+        if cmd.source == SRC_TRACKER and cmd.kind == KIND_NCO:
+            posted.setdefault((cmd.beam, cmd.ts), []).append((cycle, cmd))
+    used = set()
+
+    # Events in cycle order: masts, restarts, timestamp loads, measurements, multiples of 2^18
+    timeline_events = [(c, 0, ("M", on, valid, masts)) for c, on, valid, masts in log.masts
+                       if start <= c <= stop]
+    timeline_events += [(c, 1, ("X",)) for c in restarts if start <= c <= stop]
+    timeline_events += [(c, 2, ("L", delta)) for c, delta in loads]
+    timeline_events += [(c, 3, ("V",) + tuple(rest)) for c, *rest in log.meas if start <= c <= stop]
+    timeline_events += [(int(c), 4, ("P",)) for c in periods]
+    timeline_events.sort(key=lambda e: (e[0], e[1]))
+
+    n_beam = params.n_beam
+    beams = [nav_model.TrackerBeam() for _ in range(n_beam)]
+    tracked = [False] * n_beam
+    mast = [None] * n_beam
+    updates = [0] * n_beam
+    shift = 0
+    auto = 0
+    valid = 0
+    masts = [0] * n_beam
+    checked = 0
+
+    def restart(beam):
+        beams[beam].restart()
+        updates[beam] = 0
+
+    def prediction_candidates(cycle, beam):
+        index = bisect.bisect_left(geo_cycles, cycle) - 1
+        picks = [geo[index]] if index >= 0 else []
+        picks += [g for g in geo[index + 1:] if g[0] <= cycle + LOAD_WITHIN]
+        result = []
+        for g_cycle, pairs in picks:
+            moved = sum(delta for c, delta in loads if g_cycle < c <= cycle)
+            result.append((int(trace[g_cycle - start]) + moved, pairs[beam]))
+        return result
+
+    def judge(cycle, beam, measurement, cfg):
+        nonlocal checked
+        now = int(trace[cycle - start])
+        ts = now + cfg["load_offset"]
+        candidates = prediction_candidates(cycle, beam)
+        before = copy.deepcopy(beams[beam])
+        if measurement is not None and measurement[2] and beams[beam].mode == 2:
+            updates[beam] += 1
+        outcomes = []
+        for t_g, (doppler, rate) in candidates or [(now, (0, 0))]:
+            trial = copy.deepcopy(before)
+            outcomes.append(trial.load(ts, t_g, doppler, rate, measurement, cfg))
+            beams[beam] = trial
+        found = posted.get((beam, ts))
+        if not found:
+            return ts, False
+        take, cmd = found[0]
+        used.add((beam, ts))
+        checked += 1
+        rate_bound = updates[beam] if cfg["kr"] else 0
+        if not candidates:
+            state.fail(take, "tracker load of beam %d" % beam, "a prediction before it", "none")
+            return ts, True
+        if not any(word_distance(cmd.arg0, word) <= 1 and
+                   abs(((cmd.arg1 - rate) + (1 << 31)) % (1 << 32) - (1 << 31)) <= rate_bound
+                   for word, rate in outcomes):
+            state.fail(take, "tracker load of beam %d for T %d (F, R)" % (beam, ts),
+                       " or ".join("(%d, %d)" % (nav_model.signed_int(w, 32),
+                                                 nav_model.signed_int(r, 32))
+                                   for w, r in outcomes) + " within (1, %d)" % rate_bound,
+                       "(%d, %d)" % (nav_model.signed_int(cmd.arg0, 32),
+                                     nav_model.signed_int(cmd.arg1, 32)))
+        return ts, True
+
+    for cycle, _, event in timeline_events:
+        cfg = settings(cycle)
+        kind = event[0]
+        if kind == "M":
+            auto, valid, masts = event[1], event[2], list(event[3])
+        for beam in range(n_beam):
+                now_tracked = bool(auto and valid >> beam & 1 and cfg["trk_en"] >> beam & 1)
+                if now_tracked and (not tracked[beam] or masts[beam] != mast[beam]):
+                    restart(beam)
+                tracked[beam] = now_tracked
+                mast[beam] = masts[beam] if now_tracked else None
+        if kind == "X":
+            for beam in range(n_beam):
+                if tracked[beam]:
+                    restart(beam)
+        elif kind == "L":
+            for beam in range(n_beam):
+                if beams[beam].t_int is not None:
+                    beams[beam].t_int += event[1]
+        elif kind == "V":
+            beam, peak, phi, resid = event[1:]
+            if beam < n_beam and tracked[beam]:
+                ts, seen = judge(cycle, beam, (phi & 0xFFFF, resid & 0xFFFFFFFF, peak), cfg)
+                near_load = any(cycle <= c <= cycle + 2 * LOAD_WITHIN for c, _ in loads)
+                if not seen and not near_load:
+                    state.fail(cycle, "tracker load of beam %d after its measurement" % beam,
+                               "T %d" % ts, "none")
+        elif kind == "P":
+            for beam in range(n_beam):
+                if not tracked[beam]:
+                    continue
+                ts = int(trace[cycle - start]) + cfg["load_offset"]
+                if (beam, ts) not in posted:
+                    # A waiting or replacing measurement load leaves no load of its own
+                    waiting = any(beam == m[1] and cycle - 4 * LOAD_WITHIN <= m[0] <= cycle
+                                  + LOAD_WITHIN for m in log.meas)
+                    if not waiting and cycle + 2 * LOAD_WITHIN <= stop:
+                        state.fail(cycle, "tracker load of beam %d at a multiple of 2^18" % beam,
+                                   "T %d" % ts, "none")
+                    continue
+                judge(cycle, beam, None, cfg)
+    for key, items in posted.items():
+        if key not in used:
+            state.fail(items[0][0], "tracker load of beam %d T %d" % key,
+                       "after a measurement or a multiple of 2^18", "another time")
+    return checked
+
+
+# ---------------------------------------------------------------------------
+# Generator runs against the generator's rules
+
+
+class BankRegs:
+    """The register view that the bank rules read, with the direction of one run."""
+
+    def __init__(self, adapt, n_beam):
+        self.elems = adapt.elems
+        self.globals = adapt.globals
+        self.beams = [dict(entry) for entry in adapt.beams]
+
+    def direction(self, beam, u, v, carrier):
+        self.beams[beam]["DIR"] = (u & 0xFFFF) | (v & 0xFFFF) << 16
+        self.beams[beam]["CARRIER"] = carrier & 0xFFFF
+
+
+def run_length(params):
+    return 2 * params.n_elem * params.n_tap + params.n_elem + 109
+
+
+def check_generator(control, state, params, tally):
+    """Judge every bank the generator wrote from INIT on, from the run's logged inputs."""
+    import types
+
+    import adapt_model
+
+    log = state.log
+    first_auto = control.nav.auto_from
+    if first_auto is None:
+        return 0
+    n_elem, n_tap, n_beam = params.n_elem, params.n_tap, params.n_beam
+    length = run_length(params)
+    judge = adapt_model.AdaptChecker(types.SimpleNamespace(params=params), None, tally)
+    regs = BankRegs(control.adapt, n_beam)
+
+    # Every line of the generator in cycle order
+    lines = [(c, item) for c, items in log.gen.items() for item in items
+             if control.start <= c <= control.stop]
+    lines += [(entry[0], entry[1:]) for entry in log.runs if control.start <= entry[0] <= control.stop]
+    lines.sort(key=lambda e: e[0])
+
+    direction = [[] for _ in range(n_beam)]
+    results = [[] for _ in range(n_beam)]
+    resteers = [[] for _ in range(n_beam)]
+    writes = [[] for _ in range(n_beam)]
+    shifts = [[] for _ in range(n_beam)]
+    held = [None] * n_beam
+    last_mark = [control.start] * n_beam
+    judged = 0
+    for cycle, item in lines:
+        kind = item[0]
+        if kind == "U":
+            beam, u, v, carrier, steer = item[1:]
+            if beam < n_beam:
+                direction[beam].append((cycle, adapt_model.signed(u, 16), adapt_model.signed(v, 16),
+                                        carrier, steer))
+        elif kind == "W":
+            beam, fallback, theta, phi = item[1:5]
+            words = item[5:]
+            w = np.array([adapt_model.signed(x & 0xFFFFFF, 24) + 1j * adapt_model.signed(x >> 24, 24)
+                          for x in words[:n_elem]])
+            h = np.array([adapt_model.signed(x & 0xFFFFFF, 24) + 1j * adapt_model.signed(x >> 24, 24)
+                          for x in words[n_elem:]])
+            results[beam].append((cycle, fallback, theta, adapt_model.signed(phi, 16), w, h))
+        elif kind == "T":
+            for beam in range(n_beam):
+                if item[1] >> beam & 1:
+                    resteers[beam].append(cycle)
+        elif kind == "C":
+            writes[item[1]].append((cycle, item[2], item[3], item[4]))
+        elif kind == "S":
+            shifts[item[1]].append((cycle, item[2], item[3]))
+        elif kind == "R":
+            for beam in range(n_beam):
+                if not item[1] >> beam & 1:
+                    continue
+                start = cycle - length
+                if cycle < first_auto:
+                    last_mark[beam] = cycle
+                    continue
+                label = "generated bank of beam %d ready in cycle %d" % (beam, cycle)
+                bank = np.zeros((n_elem, n_tap), dtype=complex)
+                seen = set()
+                for c, elem, tap, data in writes[beam]:
+                    if start <= c < cycle:
+                        bank[elem, tap] = (adapt_model.signed(data & 0x3FFFF, 18)
+                                           + 1j * adapt_model.signed(data >> 18 & 0x3FFFF, 18))
+                        seen.add((elem, tap))
+                words = [(c, sh, txg) for c, sh, txg in shifts[beam] if start <= c < cycle]
+                if len(seen) != n_elem * n_tap or not words:
+                    state.fail(cycle, label, "every coefficient and the shifts written in the "
+                               "%d cycles before the mark" % length,
+                               "%d coefficients, %d shift writes" % (len(seen), len(words)))
+                    last_mark[beam] = cycle
+                    continue
+                _, rx_shift, txg = words[-1]
+                shift = rx_shift & 0x1F | (txg & 0x1F) << 8 | (txg >> 5 & 0xFF) << 16
+                if not direction[beam]:
+                    state.fail(cycle, label, "the generator's direction inputs in gen.txt",
+                               "no U line for the beam")
+                    last_mark[beam] = cycle
+                    continue
+                trained = [r for r in results[beam] if last_mark[beam] <= r[0] < start]
+                steered = [t for t in resteers[beam] if last_mark[beam] <= t < start]
+                options = []
+                for picked in directions_near(direction[beam], start):
+                    _, u, v, carrier, steer = picked
+                    regs.direction(beam, u, v, carrier)
+                    a = adapt_model.register_steering(regs, beam, n_elem)
+                    if trained:
+                        _, fallback, theta, phi, w, h = trained[-1]
+                        if not (fallback or steer):
+                            weights = w
+                        else:
+                            weights = a / n_elem
+                        w_h = np.vdot(weights, h)
+                        rot = (theta / 2.0 ** 32 + phi / 2.0 ** 16
+                               - (np.angle(w_h) / (2 * np.pi) if abs(w_h) > 0 else 0.0))
+                        options.append((weights, rot, ("adaptive" if not (fallback or steer)
+                                                       else "steering", w, a, rot)))
+                    elif held[beam] is None:
+                        options.append((a / n_elem, 0.0, None))
+                    else:
+                        mode, w, a0, rot = held[beam]
+                        if mode == "adaptive" and not steer:
+                            options.append((w * a * np.conj(a0), rot, held[beam]))
+                        else:
+                            options.append((a / n_elem, rot, held[beam]))
+                if not trained and not steered:
+                    state.fail(cycle, label, "a training result or re-steer request before the "
+                               "run", "none")
+                outcome = None
+                for weights, rot, keep in options:
+                    trial = adapt_model.AdaptChecker(types.SimpleNamespace(params=params), None,
+                                                     types.SimpleNamespace(
+                                                         passed=0, failed=0, mismatches=[],
+                                                         ok=lambda: None,
+                                                         fail=lambda *args: None))
+                    quiet = Quiet(trial)
+                    regs_used = regs
+                    quiet.run(label, regs_used, beam, bank, shift, weights, rot)
+                    if not quiet.failed:
+                        outcome = (weights, rot, keep)
+                        break
+                if outcome is None and options:
+                    outcome = options[0]
+                if outcome is not None:
+                    judge.judge_bank(label, regs, beam, bank, shift, outcome[0], outcome[1])
+                    if trained:
+                        held[beam] = outcome[2]
+                judged += 1
+                last_mark[beam] = cycle
+    return judged
+
+
+class Quiet:
+    """Runs the bank rules without printing or counting, to find the direction of a run."""
+
+    def __init__(self, checker):
+        self.checker = checker
+        self.failed = False
+        checker.fail = self._fail
+
+    def _fail(self, *args):
+        self.failed = True
+
+    def run(self, *args):
+        import contextlib
+        import io
+        with contextlib.redirect_stdout(io.StringIO()):
+            self.checker.judge_bank(*args)
+
+
+def directions_near(changes, cycle, slack=3):
+    """The generator's direction inputs in force a few cycles around a cycle."""
+    picks = []
+    for index, change in enumerate(changes):
+        if change[0] <= cycle + slack:
+            if change[0] > cycle - slack or index + 1 == len(changes) or \
+                    changes[index + 1][0] > cycle - slack:
+                picks.append(change)
+    at = [c for c in changes if c[0] <= cycle]
+    if at:
+        picks.sort(key=lambda c: c is not at[-1])
+    return picks or [(cycle, 0, 0, 0, 0)]
+
+
+# ---------------------------------------------------------------------------
+# A handover and a bank swap on one sample
+
+MEASURES = ("HANDOVER_SWAP",)
+AROUND = 32
+
+
+def measure_handover_swap(words, where, log, prediction, tally):
+    """MEASURE HANDOVER_SWAP beam boundary: the scheduler's map and the beam's swap apply together,
+    and the samples around the boundary arrive once each, bit for bit, at constant latency."""
+    try:
+        beam, boundary = int(words[1]), int(words[2])
+    except (ValueError, IndexError):
+        tally.fail(-1, "MEASURE HANDOVER_SWAP", "beam boundary", " ".join(words))
+        return
+    label = "handover with the swap of beam %d at %d" % (beam, boundary)
+    found = None
+    for control, _ in prediction.epochs:
+        for cycle, entries in control.applies:
+            if entries and entries[0].ts == boundary:
+                found = (control, cycle, entries)
+    if found is None:
+        tally.fail(-1, label, "commands applied for the boundary", "none")
+        return
+    control, cycle, entries = found
+    kinds = [(e.source, e.kind, e.arg0) for e in entries]
+    has_map = any(s == SRC_HANDOVER and k == KIND_MAP for s, k, _ in kinds)
+    has_swap = any(s == SRC_HANDOVER and k == KIND_SWAP and a >> beam & 1 for s, k, a in kinds)
+    print("measure: HANDOVER_SWAP %s applied in cycle %d: %s" % (label, cycle, kinds))
+    if not (has_map and has_swap):
+        tally.fail(cycle, label, "the scheduler's map and swap in one apply", kinds)
+        return
+    tally.ok()
+
+    # Receive: every port, every tag around the boundary, once, at L_RX
+    at = int(np.nonzero(control.now_trace == np.uint64(boundary))[0][0]) + control.start
+    seen = log.outputs
+    pred = {key: np.concatenate([p[key] for p in prediction.outputs]) for key in
+            ("cycle", "port", "tuser", "data", "tid", "unchecked")}
+    for port in range(log.params.n_beam):
+        lo, hi = at - AROUND + L_RX, at + AROUND + L_RX
+        rows = np.nonzero((seen["port"] == port) & (seen["cycle"] >= lo) & (seen["cycle"] <= hi))[0]
+        prow = np.nonzero((pred["port"] == port) & (pred["cycle"] >= lo) & (pred["cycle"] <= hi))[0]
+        tags = seen["tuser"][rows].astype(np.int64)
+        expected_tags = control.now_trace[seen["cycle"][rows] - L_RX - control.start].astype(np.int64)
+        same = (len(rows) == len(prow) == 2 * AROUND + 1
+                and np.array_equal(seen["cycle"][rows], pred["cycle"][prow])
+                and np.array_equal(seen["data"][rows], pred["data"][prow])
+                and np.array_equal(seen["tid"][rows], pred["tid"][prow])
+                and np.array_equal(tags, expected_tags)
+                and np.array_equal(np.diff(tags), np.ones(len(tags) - 1, dtype=np.int64)))
+        print("measure: HANDOVER_SWAP port %d: %d samples tagged %d to %d around the boundary, "
+              "%s" % (port, len(rows), tags[0] if len(tags) else -1, tags[-1] if len(tags) else -1,
+                      "each once, at latency %d and as predicted" % L_RX if same else "differ"))
+        if same:
+            tally.ok()
+        else:
+            tally.fail(at, "%s, m_beam port %d" % (label, port),
+                       "%d samples tagged in a row, at latency %d, as predicted" % (
+                           2 * AROUND + 1, L_RX), "%d samples" % len(rows))
+
+    # Transmit: every m_elem sample of the cycles around the boundary
+    txlog = getattr(log, "tx", None)
+    paths = getattr(prediction, "tx_paths", [])
+    import tx_model
+    lo, hi = at - AROUND + tx_model.L_TX, at + AROUND + tx_model.L_TX
+    if txlog is None or not paths:
+        tally.fail(at, "%s, m_elem" % label, "transmit samples logged and predicted", "none")
+        return
+    rows = np.nonzero((txlog.out_cycle >= lo) & (txlog.out_cycle <= hi))[0]
+    out = paths[0].outputs
+    prow = np.nonzero((out["cycle"] >= lo) & (out["cycle"] <= hi))[0]
+    same = (len(rows) == len(prow) == 2 * AROUND + 1
+            and np.array_equal(txlog.out_cycle[rows], out["cycle"][prow])
+            and np.array_equal(txlog.out_data[rows], out["data"][prow]))
+    print("measure: HANDOVER_SWAP m_elem: %d samples from cycle %d to %d, %s" % (
+        len(rows), lo, hi, "each once, at latency %d and as predicted" % tx_model.L_TX if same
+        else "differ"))
+    if same:
+        tally.ok()
+    else:
+        tally.fail(at, "%s, m_elem" % label, "%d samples at latency %d, as predicted" % (
+            2 * AROUND + 1, tx_model.L_TX), "%d samples" % len(rows))
