@@ -227,10 +227,12 @@ Weaknesses
        cannot change a value, but a complete equivalence proof of the whole
        solve module did not finish.
    * - Transmit bank-select checks
-     - In a copy of the RTL where every beam's transmit coefficient select,
-       or its transmit gain select, is taken from beam 0, no checker
-       assertion fires in ``tx_random`` or ``tx_timed``. Whether the
-       model comparison of those tests fails on it was not recorded.
+     - ``tx_random`` and ``tx_timed`` swap every beam on one sample, so no
+       check of theirs can tell a beam's transmit coefficient or gain
+       select from beam 0's, and no checker assertion covers them.
+       ``tx_beam_selects`` swaps only some beams, each on its own sample,
+       and is the catching test of the two deliberate faults that take
+       every beam's select from beam 0.
    * - Verilator
      - ``make vl-all`` builds one Verilator bench per parameter set of the
        test lists (15 benches, each holding the tests of every area), runs
