@@ -162,8 +162,9 @@ The value loaded therefore belongs to the ``frame_sync`` cycle, and the
 samples in between keep tags of the old time base. The delay lets every
 command already applied land before the tags change. While the load is
 pending no queued command is applied, and in the load cycle every queued
-command is cancelled (see Timed commands). ``TS_LOAD_ARM`` clears and
-``INT_STAT.TS_LOADED`` sets in the load cycle. A ``frame_sync`` while a load
+command is cancelled (see Timed commands). ``TS_LOAD_ARM`` reads 0
+from the cycle after the load cycle, and ``INT_STAT.TS_LOADED`` reads 1 from
+the second cycle after it (see Interrupts). A ``frame_sync`` while a load
 is pending is ignored. After a load, the next boundary is
 ``TS_LOAD + FRAME_LEN``. ``FRAME_NEXT`` changes only at a boundary or a
 load, and with ``FRAME_LEN`` at 0 it holds the last boundary.
@@ -444,8 +445,9 @@ active bank and the other is the shadow. Each shadow has a state:
      - marked ready
    * - ready
      - 1
-     - ``SHADOW_CTRL.READY`` or the generator finishes, or a queued swap is
-       cancelled by a timestamp load
+     - ``SHADOW_CTRL.READY`` while no generator run holds the shadow, the
+       generator's ready mark, or a queued swap cancelled by a timestamp
+       load
      - swap queued (to queued), ``SHADOW_CTRL.DISCARD`` or a control-plane
        reset (to free)
    * - queued
@@ -459,8 +461,9 @@ active bank and the other is the shadow. Each shadow has a state:
      - ``GUARD_LEN`` cycles later (to free)
 
 Software writes coefficients and shifts only to the shadow of a beam in the
-free state. A write to the active bank or to a shadow that is not free gets
-``SLVERR`` and changes nothing. Reads of either bank always succeed. Each
+free state that no generator run holds (see Coefficient generator, Runs). A
+write to the active bank, to a shadow that is not free or to a held shadow
+gets ``SLVERR`` and changes nothing. Reads of either bank always succeed. Each
 ``SHADOW_CTRL`` bit is judged on its own beam's state in the cycle before
 ``BVALID`` rises. A bit that does not apply is ignored and the write gets
 ``SLVERR``, while the bits that apply take effect. Bits of beams from
@@ -1032,13 +1035,25 @@ elements or snapshots beyond the build get ``SLVERR``.
 Interrupts
 ~~~~~~~~~~
 
-A hardware event sets its ``INT_STAT`` bit while the bit's ``INT_STAT_EN``
-is 1. The bit reads 1 no later than two cycles after the event (the
-judgement of a command, its apply, the load cycle or the sample that
-saturated). Status registers set by hardware (``SEQ_STATUS``, ``LATE_TS``,
-``LATE_CMD``, ``LAST_INS_NOW``, ``LAST_INS_T``, ``CANCEL_CNT``) follow the
-same bound. A set and a W1C clear in the same cycle leave the bit set. ``irq`` is
-registered and follows ``INT_STAT & INT_SIG_EN`` one cycle later.
+Every hardware event has an event cycle ``E``, given for each bit in the
+table below. The event sets its ``INT_STAT`` bit so that the bit reads 1 from
+cycle ``E + 2``, provided the bit's ``INT_STAT_EN`` is 1 in cycle ``E + 1``.
+The status registers that record an event change in the same cycle
+``E + 2`` (see Status registers). A W1C write clears its bits in the cycle in
+which ``BVALID`` rises, and a bit that a hardware event sets in that same
+cycle reads 1. An ``INT_FORCE`` write sets its bits in the cycle in which
+``BVALID`` rises, provided their ``INT_STAT_EN`` bits are 1 in the cycle
+before.
+
+``irq`` is registered. It is 1 in cycle ``c + 1`` exactly when
+``INT_STAT & INT_SIG_EN`` is nonzero in cycle ``c``. An event whose signal
+enable is set therefore raises ``irq`` in cycle ``E + 3``, and a W1C write or
+an ``INT_SIG_EN`` write that leaves no enabled bit set lowers ``irq`` in the
+cycle after ``BVALID`` rises.
+
+In the table, ``J`` is the judgement cycle of a command (Timed commands),
+``t`` the tag of a sample and ``B`` the timestamp of a committed handover.
+Cycles given as a value of ``now`` assume no timestamp load in between.
 
 .. list-table::
    :header-rows: 1
@@ -1046,69 +1061,156 @@ registered and follows ``INT_STAT & INT_SIG_EN`` one cycle later.
    * - Bit
      - Name
      - Event
+     - Event cycle ``E``
    * - 0
      - ``LATE``
      - a command refused as late
+     - ``J``
    * - 1
      - ``QFULL``
      - a command refused on a full queue
+     - ``J``
    * - 2
      - ``CANCEL``
-     - queued commands cancelled by a timestamp load or a control-plane reset
+     - one or more queued commands cancelled by a timestamp load or a
+       control-plane reset
+     - the load cycle, or the first cycle of the control-plane reset
    * - 3
      - ``SWAP_REFUSED``
      - a swap refused because a shadow was not ready
+     - ``J``
    * - 4
      - ``CMD_INVALID``
      - a command refused as invalid
+     - ``J``
    * - 5
      - ``TS_LOADED``
      - the timestamp was loaded
+     - the load cycle, the first in which ``now`` reads
+       ``TS_LOAD + D_LOAD``
    * - 6
      - ``RX_SAT``
-     - a receive saturation event
+     - an element sample saturated in the ingest stage, or a beam output
+       sample saturated in the combiner or the rotator
+     - ingest: the cycle where ``now`` is ``t + 5``, in which the
+       corrected sample is rounded to 16 bits. Output: the cycle where
+       ``now`` is ``t + L_RX - 2``, in which the sample enters the beam
+       output stage, whether or not a port presents it
    * - 7
      - ``TX_UNDERFLOW``
      - an enabled transmit port had no sample
+     - a cycle in which ``s_tx_tready`` is high and ``s_tx_tvalid`` of a
+       port enabled in ``TX_EN`` is low
    * - 8
      - ``TRAIN_SKIP``
-     - a training window was skipped
+     - a training window was skipped or dropped
+     - correlator: the cycle in which it takes a request that it skips, or
+       the first cycle in which a dropped window is no longer open (the
+       second cycle after its request was taken when ``T0`` was already
+       too close). Scheduler: the cycle in which it skips or drops a
+       window
    * - 9
      - ``SLOT_CONFLICT``
      - two served masts share a training slot
+     - correlator: the cycle in which it takes the refused request.
+       Scheduler: the cycle before ``HO_STATUS`` first shows the beam as
+       blocked
    * - 10
      - ``WEAK_TRAIN``
      - training was weak
+     - the cycle in which the solver reports the result (``sol_valid``)
    * - 11
      - ``FALLBACK``
      - the solver fell back to the steering vector
+     - the cycle in which the solver reports the result (``sol_valid``)
    * - 12
      - ``NAV_STALE``
      - navigation older than ``COAST_AGE``
+     - the first cycle in which the held record's age exceeds
+       ``COAST_AGE``, one cycle before ``geo_stale`` rises
    * - 13
      - ``NAV_ALARM``
      - navigation older than ``MAX_AGE``
+     - the first cycle in which the held record's age exceeds ``MAX_AGE``,
+       one cycle before ``geo_alarm`` rises
    * - 14
      - ``HO_DEFER``
      - a handover was deferred
+     - the cycle in which the scheduler defers, one cycle before
+       ``DEFER_CNT`` counts
    * - 15
      - ``NAV_REJECT``
      - a navigation record was rejected
+     - the cycle after the record was taken, in which it is judged
    * - 16
      - ``HO_DONE``
      - a handover was committed
+     - the cycle where ``now`` is ``B``
    * - 17
      - ``WEIGHTS_READY``
      - the generator marked a shadow ready
+     - the generator's ready-marking cycle (see Coefficient generator,
+       Runs)
    * - 18
      - ``DEFER_ALARM``
      - the handover deferral limit was reached
+     - the cycle of the deferral that brings ``DEFER_CNT`` to
+       ``DEFER_LIMIT``
    * - 19
      - ``VEL_ALARM``
      - the velocity changed sign in automatic mode
+     - the ``geo_valid`` cycle that carries the negative velocity
    * - 20
      - ``SWAP_DONE``
      - a bank swap was applied
+     - the apply cycle, where ``now`` is ``T - A``
+
+Because the judgement of a software push takes place two cycles before
+``BVALID`` rises while no other source requests, the bit of a refused push
+reads 1 in the cycle in which its ``BVALID`` rises.
+
+Status registers
+~~~~~~~~~~~~~~~~
+
+The registers below record events of the sequencer and the navigation
+input. Each shows an event from cycle ``E + 2`` on, the same cycle in which
+the event's ``INT_STAT`` bit would read 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Event
+     - Event cycle ``E``
+   * - ``SEQ_STATUS`` 4:0
+     - an insertion accepted from any source, an apply that removes
+       entries, a cancel
+     - ``J``, the apply cycle, the load cycle or the first cycle of the
+       control-plane reset
+   * - ``SEQ_STATUS`` 8, 11:9
+     - the judgement of a software push
+     - ``J``
+   * - ``LAST_INS_NOW``, ``LAST_INS_T``
+     - the judgement of a software push
+     - ``J``
+   * - ``LATE_TS``, ``LATE_CMD``
+     - a command of any source refused as late
+     - ``J``
+   * - ``CANCEL_CNT``
+     - one or more queued commands cancelled
+     - the load cycle or the first cycle of the control-plane reset
+   * - ``NAV_STATUS.REJECT_CNT``
+     - a navigation record rejected
+     - the cycle after the record was taken
+
+``SEQ_STATUS`` 4:0 in cycle ``c + 2`` therefore counts the entries held
+after cycle ``c``: an insertion accepted in ``c`` is counted, and the entries
+applied or cancelled in ``c`` are not.
+The outcome of a software push (``SEQ_STATUS`` 8 and 11:9, ``LAST_INS_NOW``,
+``LAST_INS_T``, and ``LATE_TS`` with ``LATE_CMD`` when it was late) is
+therefore in place in the cycle in which its ``BVALID`` rises.
+``SHADOW_STATE`` and ``BEAM_MAP`` show the beam state itself, from the cycle
+after each change.
 
 Requests that meet
 ------------------
@@ -1118,9 +1220,9 @@ Requests that meet
 
    * - Requests
      - Outcome
-   * - Hardware set and W1C clear of one status bit
+   * - Hardware set and W1C clear of one status bit in one cycle
      - bit stays set
-   * - ``INT_FORCE`` and hardware set of one bit
+   * - ``INT_FORCE`` and hardware set of one bit in one cycle
      - bit set
    * - Counter clear and increment
      - counter 0
@@ -1134,6 +1236,17 @@ Requests that meet
        judged in the load cycle uses the new ``now`` and stays
    * - ``SHADOW_CTRL`` and a state change of the same beam
      - the write is judged on the state before the change
+   * - ``SHADOW_CTRL.READY`` and a generator run that holds the beam's
+       shadow (Coefficient generator, Runs)
+     - the bit does not apply (``SLVERR``), the run goes on and marks the
+       shadow ready
+   * - ``SHADOW_CTRL.READY`` and a run of the same beam that would start in
+       the next cycle
+     - the bit applies, and the run does not start while the shadow is not
+       free
+   * - Coefficient or shift write and a generator run that holds the
+       beam's shadow
+     - the write does not apply (``SLVERR``)
    * - Coefficient write and a swap of the same beam
      - cannot meet, a swap needs a ready shadow and a write a free one
    * - AXI read and write of one register in one cycle
@@ -1468,8 +1581,9 @@ reported. It holds its slot until the last sample of its second sequence has
 been read. A window whose first sample is no longer ahead, because ``T0`` was
 less than ``now + 4`` when it was taken or because a timestamp load moved the
 tags past it, is dropped in the cycle after it is taken (or when the tags
-pass it) and counts as skipped. Such a drop sets ``TRAIN_SKIP`` three
-cycles after the request is taken, a judged skip or refusal one cycle after.
+pass it) and counts as skipped. After such a drop ``TRAIN_SKIP`` reads 1
+four cycles after the request was taken, and after a judged skip or refusal
+its bit reads 1 two cycles after (see Interrupts).
 Two skips in one cycle give one event.
 
 ``BUSY`` (``train_busy``) stays set from the window until the beam's result
@@ -2106,19 +2220,59 @@ when its turn comes. A new training result of a beam replaces a pending one
 of the same beam, and aborts a run of that beam in progress, which then
 starts again with the new weights.
 
-During a run, register writes to the beam's shadow coefficients and shifts
-are refused with ``SLVERR``. The run writes every coefficient of the beam's shadow
-bank once, in the order element 0 tap 0, element 0 tap 1, and so on, then
-the receive shift, ``TX_SHIFT`` and ``TX_MANT`` of that bank in one cycle,
-and marks the shadow ready in the next cycle. ``INT_STAT.WEIGHTS_READY`` is
-set in the same cycle.
+The run writes every coefficient of the beam's shadow bank once, in the
+order element 0 tap 0, element 0 tap 1, and so on, then the receive shift, ``TX_SHIFT`` and ``TX_MANT`` of that bank in one cycle,
+and marks the shadow ready in the next cycle, the ready-marking cycle. The
+shadow reads ready from the cycle after it and ``INT_STAT.WEIGHTS_READY``
+from the second cycle after it.
 
-If the shadow leaves the free state during a run (you mark it ready through
-``SHADOW_CTRL``), the run stops at once and writes nothing more. A training
-run then stays pending and starts again from the beginning once the shadow
-is free again. A re-steer run is dropped. The shadow then holds a mixture of
-your coefficients and the generator's, so do not mark a shadow ready while
-the generator is busy with it.
+A run holds its beam's shadow from its start cycle to its ready-marking
+cycle, both included. The start cycle is the one in which the generator
+takes the pending request, one cycle before the run's first cycle. A run
+that a new training result of its beam aborts keeps holding the shadow until
+the new training run starts. While the shadow is held, a
+register write to its coefficients or shifts, and a ``SHADOW_CTRL.READY`` bit
+of the beam, do not apply. Such a write or bit is judged in the cycle before
+``BVALID`` rises, as every shadow rule, changes nothing and gives ``SLVERR``,
+while the other bits of a ``SHADOW_CTRL`` write still take effect. The run
+goes on and marks the shadow ready itself. A run starts only on a free
+shadow, and nothing else can move a free shadow out of the free state, so
+the shadow stays free and is written by the generator alone until the ready
+mark.
+
+In the generator's signals (see the microarchitecture document) the hold
+starts in the cycle before ``gen_busy`` of the beam rises and ends in the
+cycle in which ``gen_ready`` pulses, the last cycle of ``gen_busy``. After
+an abort by a new training result it also covers the cycles in which
+``gen_busy`` is low until the new run's start cycle. Every coefficient write (``gen_wr_en``) and the shift write (``gen_shift_wr_en``)
+of the run lie within it. For a ``SHADOW_CTRL.READY`` bit of beam ``b``
+judged in cycle ``j``, with a run of ``b`` whose start cycle is ``s`` and
+whose ready-marking cycle is ``r``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Judgement cycle
+     - Outcome
+   * - the shadow free and not held
+     - the bit applies and the shadow reads ready from ``j + 1``, so no run
+       of ``b`` can start from ``j + 1`` on. A training result stays
+       pending until the shadow is free again (after a discard, or after
+       its swap applies and the guard ends), and a re-steer request is
+       dropped as above
+   * - ``j = s``
+     - the bit does not apply (``SLVERR``), the run goes on
+   * - ``s < j < r``, before, between or after the run's writes
+     - the bit does not apply (``SLVERR``), the run goes on
+   * - ``j = r``
+     - the bit does not apply (``SLVERR``), and the run's own mark makes the
+       shadow ready from ``r + 1``
+   * - ``j > r``
+     - judged on the shadow state as usual, which is ready from ``r + 1``
+
+A control-plane reset that stops a run leaves the shadow free and no longer
+held, with part of the run's coefficients written. Write every coefficient
+and shift of that shadow before you mark it ready.
 
 A control-plane reset (``RESET.CTL``) drops every pending request and every
 run in progress, and returns the generator to its state after ``rst_n``: the
@@ -2374,9 +2528,9 @@ timestamp is accepted. An accepted record replaces the held record and is
 used from the second cycle after it was taken, so two records taken in
 consecutive cycles are judged in order, the second against the first. A
 rejected record changes nothing except ``NAV_STATUS.REJECT_CNT``, which
-counts up and saturates at 65535, and ``INT_STAT.NAV_REJECT``. Both follow
-the bound of Interrupts, and ``ev_nav_reject`` pulses in the second cycle
-after the record was taken.
+counts up and saturates at 65535, and ``INT_STAT.NAV_REJECT``. Both change
+in the third cycle after the record was taken (see Interrupts), and
+``ev_nav_reject`` pulses in the second cycle after it.
 
 The predictor keeps the age of the held record in cycles. A record taken in
 the cycle where ``now`` is ``n`` has the age ``n - t_rec`` in that cycle,
@@ -2513,9 +2667,9 @@ is held and ``age > COAST_AGE`` in cycle ``k``. ``geo_alarm``
 ``age > MAX_AGE`` in cycle ``k``. While stale, the predictor goes on
 extrapolating the held record (it coasts). While the alarm holds, ticks make
 no prediction, so every output keeps its last value, and the scheduler
-commits no new handover. Each flag sets its interrupt status bit
-(``NAV_STALE``, ``NAV_ALARM``) in the cycle it rises, through a one-cycle
-event (``ev_nav_stale``, ``ev_nav_alarm``). An accepted record whose age is
+commits no new handover. Each flag pulses a one-cycle event
+(``ev_nav_stale``, ``ev_nav_alarm``) in the cycle it rises, and its interrupt
+status bit (``NAV_STALE``, ``NAV_ALARM``) reads 1 from the next cycle. An accepted record whose age is
 within the limits clears both flags in the third cycle after it is taken.
 
 Mast table
@@ -3019,7 +3173,9 @@ The scheduler's and the tracker's registers occupy global offsets 0x0E0 to
        per beam, 23:20 ``MAST_VALID`` per beam
 
 Fields of beams from ``N_BEAM`` on read 0. ``HO_STATUS`` and ``TRK_STATUS``
-follow the bound of Interrupts. A change of ``HO_CFG``, ``HO_MARGIN`` or the
+show the scheduler's state from the cycle after it changes, so a field that
+changes with an interrupt event reads its new value one cycle before the
+event's ``INT_STAT`` bit. A change of ``HO_CFG``, ``HO_MARGIN`` or the
 tracker registers applies from the next decision that reads it.
 
 Interrupts
@@ -3230,12 +3386,58 @@ error of a straight-line NCO against the Doppler curvature near a mast
 Limits
 ~~~~~~
 
-The loop corrects only what the prediction misses, once a frame. With 1 ms
-frames and the reset gains it follows the Doppler error of a 0.3 m
-navigation position error through a mast pass (176 kHz/s at closest
-approach) to about 2 Hz rms. With 10 ms frames the same error leaves about
-110 Hz rms, and the 50 Hz target needs position errors of about 0.1 m or
-less near a mast. Acquisition with 10 ms frames must average the noisy
+The loop corrects only what the prediction misses, once a frame, so the
+navigation's position accuracy near a mast sets the residual frequency
+error. A position error ``b`` along the track shifts the predicted Doppler
+curve by ``b / v`` in time. For a mast at lateral distance ``d``, with ``x``
+the along-track distance to it and ``r = sqrt(x^2 + d^2)``, the predicted
+Doppler, rate and curvature then miss by
+
+.. code-block:: text
+
+   df   = b (v / lambda) d^2 / r^3          largest at closest approach, b v / (lambda d)
+   drho = 3 b (v^2 / lambda) d^2 x / r^5    zero at closest approach, largest at x = d/2
+   ddf  = 3 b v^3 / (lambda d^3)            curvature of df at closest approach
+
+At 350 km/h, 5 m and 28 GHz these are 1,816 Hz, 30.3 kHz/s and 2.06 MHz/s^2
+per metre of ``b``, and the error lasts about ``d / v`` = 51 ms on either side
+of the mast.
+
+While the loop settles within a few frames of that time, it follows the
+error with a phase error of ``T^2 drho / beta`` turns and leaves a mean
+frequency error of ``T^2 ddf / beta`` in each frame, plus a ramp of
+``drho T / 2`` either way within the frame, because the NCO rate carries the
+predicted rate alone. Both grow with ``T^2``. Once the phase error reaches
+half a turn the phase detector slips cycles, and the loop removes nothing of
+the error near the mast. The 50 Hz target therefore needs
+
+.. code-block:: text
+
+   b <= min( beta / (2 T^2 drho1),  50 Hz / (T^2 ddf1 / beta + drho1 T / 2) )
+
+with ``drho1`` and ``ddf1`` the rate and curvature per metre above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame, gains
+     - Left by the loop near the mast, per metre of ``b``
+     - ``b`` for 50 Hz at closest approach
+     - ``b`` for 50 Hz rms over 1.2 s centred on the mast
+   * - 1 ms, reset gains (``beta`` = 0.125)
+     - phase error up to 0.24 turns, residual up to 32 Hz (16.5 Hz mean and
+       a 15 Hz ramp) of the 1,816 Hz
+     - 1.6 m
+     - 2 m, where the phase error reaches half a turn
+   * - 10 ms, gains divided by 10 (``beta`` = 0.125)
+     - phase error up to 24 turns, so beyond 2 cm the residual is the whole
+       1,816 Hz, and 410 Hz rms over 1.2 s
+     - 2 cm
+     - 0.12 m
+
+Frames of 10 ms are therefore usable through a mast pass only with
+centimetre navigation near the mast, and frames of 1 ms or shorter are
+recommended. Acquisition with 10 ms frames must average the noisy
 two-sequence estimate to well inside plus or minus 50 Hz, so set
 ``ACQ_SHIFT`` to 3 or more and expect acquisition to take several
 averages.

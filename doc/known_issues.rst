@@ -25,9 +25,26 @@ Failing tests kept in the suite
        they weight the channel by the training spectrum and not the data's.
        No end-to-end bound is specified yet.
    * - ``trk_pass_10ms`` with 0.3 m navigation bias (tracker testbench)
-     - 112 Hz rms against the 50 Hz target. With frames of 10 ms the loop
-       needs the navigation within about 0.1 m near a mast (0.1 m gave
-       30 Hz rms). At 1 ms frames the same bias gives 1.6 Hz rms.
+     - 112 Hz rms over the testbench's 1.2 s window against the 50 Hz
+       target (``make units``). The loop's analysis in the interface
+       specification (Doppler tracker, Limits) accounts for it. With 10 ms
+       frames the loop's phase error near the mast would reach 24 turns per
+       metre of position error, so beyond about 2 cm it slips cycles and
+       leaves the whole prediction error, 1,816 Hz per metre at closest
+       approach and about 410 Hz rms per metre over 1.2 s (120 Hz for
+       0.3 m). The target over that window needs 0.12 m (0.1 m gave 30 Hz
+       rms), and at closest approach 2 cm. At 1 ms frames the same bias
+       gives 1.6 Hz rms. The loop as specified cannot meet the target with
+       this bias and frame length, so the case stays a known failure.
+   * - ``ctl_shadow_gen`` (top level)
+     - A ``SHADOW_CTRL.READY`` write judged while a generator run holds the
+       beam's shadow gets ``OKAY`` and stops the run, which leaves part of
+       the run's coefficients and the old shifts in the shadow, where the
+       interface specification (Coefficient generator, Runs) refuses the bit
+       with ``SLVERR`` and lets the run finish. It fails in five of its
+       seven cases, from the run's start cycle to its ready mark. The cases
+       outside the hold pass, and the generator's start, writes and ready
+       mark fall on the specified cycles.
    * - ``low_load`` at ``N_ELEM`` 32 (solver testbench)
      - At ``LOAD`` of 2^-12 with three 31 dB interferers the weight error
        reaches 2^-9.7 against the 2^-10 bound. The specification states
@@ -109,11 +126,20 @@ Weaknesses
 
    * - Weakness
      - Detail
-   * - Status timing is checked within a window
-     - The reference model accepts a status bit or hardware-set status
-       register from one to two cycles after its event, as the interface
-       specification allows, so ``irq`` edges inside that window are not
-       checked exactly.
+   * - Status timing left open
+     - The reference model checks every ``INT_STAT`` bit it predicts, ``irq``
+       and the status registers (``SEQ_STATUS``, ``LATE_TS``, ``LATE_CMD``,
+       ``LAST_INS_NOW``, ``LAST_INS_T``, ``CANCEL_CNT``,
+       ``NAV_STATUS.REJECT_CNT``, ``STALE`` and ``ALARM``) in the exact
+       cycle that the interface specification gives. Three cases stay open.
+       A receive saturation of a sample that a receive reset meets in
+       flight, or whose static settings change in flight, may or may not
+       set ``RX_SAT``. ``FRAME_NEXT`` has no specified cycle, so it is
+       accepted in the cycle after a boundary or the one after that. The
+       bits of the adaptive loop (``TRAIN_SKIP``, ``SLOT_CONFLICT``,
+       ``WEAK_TRAIN``, ``FALLBACK`` and ``WEIGHTS_READY``, once a training
+       window or re-steer has been requested) and of the handover scheduler
+       in automatic mode are not predicted.
    * - Counters near resets and setting changes
      - Counter reads whose value depends on where in the pipeline a sample
        is counted, near a receive reset or a counter clear, are not checked.
@@ -163,9 +189,11 @@ Weaknesses
        position and the train must run forward. The table has no reset, so
        every entry a beam or the index can name must be written first. The
        same holds for training slots.
-   * - Generator run stopped by software
-     - Marking a shadow ready in ``SHADOW_CTRL`` while the generator writes
-       it stops the run and leaves mixed coefficients in that shadow.
+   * - Generator run stopped by a control-plane reset
+     - Software can no longer stop a run, because ``SHADOW_CTRL.READY`` does
+       not apply to a shadow that a run holds. A control-plane reset still
+       stops a run and leaves part of its coefficients in the free shadow,
+       so software must write the whole shadow before marking it ready.
    * - Solver inputs
      - A ``res_valid`` for a beam still being solved is ignored, and only a
        checker reports it. Unknown inputs (for example an unwritten training
@@ -206,10 +234,12 @@ Weaknesses
        cannot change a value, but a complete equivalence proof of the whole
        solve module did not finish.
    * - Transmit bank-select checks
-     - In a copy of the RTL where every beam's transmit coefficient select,
-       or its transmit gain select, is taken from beam 0, no checker
-       assertion fires in ``tx_random`` or ``tx_timed``. Whether the
-       model comparison of those tests fails on it was not recorded.
+     - ``tx_random`` and ``tx_timed`` swap every beam on one sample, so no
+       check of theirs can tell a beam's transmit coefficient or gain
+       select from beam 0's, and no checker assertion covers them.
+       ``tx_beam_selects`` swaps only some beams, each on its own sample,
+       and is the catching test of the two deliberate faults that take
+       every beam's select from beam 0.
    * - Verilator
      - ``make vl-all`` builds one Verilator bench per parameter set of the
        test lists (15 benches, each holding the tests of every area), runs

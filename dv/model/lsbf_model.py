@@ -23,14 +23,27 @@ QUEUE_DEPTH = 16
 SKEW_MAX = 8
 COUNT_MAX = 0xFFFF
 
-# A counter increment or a receive saturation event of the sample presented
-# in cycle p becomes visible somewhere in p + 1 .. p + COUNT_WINDOW, because
-# the specification does not place the counters in the pipeline.
+# A counter increment of the sample presented in cycle p becomes visible
+# somewhere in p + 1 .. p + COUNT_WINDOW, because the specification does not
+# place the counters in the pipeline.
 COUNT_WINDOW = L_RX + 2
 
-# A register that hardware changes in cycle X reads the new value from
-# X + 1 + STATUS_SLACK at the latest.
-STATUS_SLACK = 1
+# A hardware event in cycle E shows in INT_STAT and in the status registers
+# from E + STATUS_LAG, with the status enable of cycle E + 1.
+STATUS_LAG = 2
+
+# Receive saturation events of the sample presented in cycle p: ingest
+# rounding in p + RX_SAT_INGEST, beam output stage in p + RX_SAT_OUTPUT
+RX_SAT_INGEST = 5
+RX_SAT_OUTPUT = L_RX - 2
+
+# A generator run of a re-steer takes its request at the earliest in the cycle
+# after it, and holds the shadow from that start cycle to its ready mark
+GEN_RUN_EXTRA = 109
+
+# FRAME_NEXT has no fixed cycle after a boundary, so a change may read the old
+# value for this many cycles after the first that can show the new one
+FRAME_NEXT_SLACK = 1
 
 # Formats
 COEF_MASK = 0x3FFFF
@@ -512,35 +525,28 @@ class InterruptModel:
     def _index(self, cycle):
         return cycle - self.start
 
-    def _enabled(self, bit, first, last):
-        """Return (always, ever) for the status enable over cycles."""
-        cycles = [first] + [
-            c for c in self.status_enable.first if first < c <= last
-        ]
-        states = [self.status_enable.get(c) >> bit & 1 for c in cycles]
-        return all(states), any(states)
+    def enabled(self, bit, cause):
+        """Whether an event in cycle cause sets its bit."""
+        return bool(self.status_enable.get(cause + 1) >> bit & 1)
 
     def event(self, bit, cause, first, certain, sure=True):
         """A hardware event in cycle cause, visible from first to certain."""
         self.events.append((bit, cause, first, certain, sure))
 
     def _place(self, bit, cause, first, certain, sure):
-        always, ever = self._enabled(bit, cause, certain)
-        if not ever:
+        if not self.enabled(bit, cause):
             return
-        if not always:
-            sure = False
         last = certain if sure else certain + 1
         for cycle in range(max(first, self.start), min(last, self.stop + 1)):
             self.maybe[self._index(cycle)] |= 1 << bit
         if sure and certain <= self.stop:
             self.ends[self._index(certain)].append((bit, first))
-        if self.status_enable.get(cause) >> bit & 1 and first <= self.stop:
+        if first <= self.stop:
             self.early[self._index(first)] |= 1 << bit
 
-    def bulk_events(self, bit, sure, maybe):
-        """Per-sample events: bool arrays over the epoch's cycles."""
-        self.bulk.append((bit, np.asarray(sure, bool), np.asarray(maybe, bool)))
+    def bulk_events(self, bit, sure, maybe, lag=0):
+        """Events of bool arrays over the epoch's cycles, each event lag cycles later."""
+        self.bulk.append((bit, np.asarray(sure, bool), np.asarray(maybe, bool), lag))
 
     def write_clear(self, cycle, bits):
         self.clears[cycle] = self.clears.get(cycle, 0) | bits
@@ -556,35 +562,24 @@ class InterruptModel:
 
     def _expand_bulk(self):
         length = self.stop - self.start + 1
-        for bit, sure, maybe in self.bulk:
-            enable = np.zeros(length, dtype=bool)
+        for bit, sure, maybe, lag in self.bulk:
+            enable = np.zeros(length + lag + 1, dtype=bool)
             timeline = self.status_enable
             for index, first in enumerate(timeline.first):
                 enable[max(first - self.start, 0):] = timeline.values[index] >> bit & 1
-            cum = np.concatenate([[0], np.cumsum(enable)])
-            cause = np.arange(length)
-            last = np.minimum(cause + COUNT_WINDOW, length - 1)
-            ones = cum[last + 1] - cum[cause]
-            always = ones == (last - cause + 1)
-            ever = ones > 0
-            sure_ev = sure & always
-            maybe_ev = (maybe | (sure & ~always)) & ever
-            active = np.zeros(length + COUNT_WINDOW + 2, dtype=np.int64)
-            for flags, span in ((sure_ev, COUNT_WINDOW - 1),
-                                (maybe_ev, COUNT_WINDOW)):
-                where = np.nonzero(flags)[0]
-                np.add.at(active, where + 1, 1)
-                np.add.at(active, where + 1 + span, -1)
-            active = np.cumsum(active)[:length] > 0
-            for index in np.nonzero(active)[0]:
+
+            # Event in p + lag, status enable of the cycle after, bit set from p + lag + STATUS_LAG
+            count = min(len(sure), length)
+            source = np.arange(count)
+            enabled = enable[source + lag + 1]
+            show = source + lag + STATUS_LAG
+            inside = show < length
+            for index in show[sure[:count] & ~maybe[:count] & enabled & inside]:
+                self.ends[index].append((bit, self.start + int(index)))
+                self.early[index] |= 1 << bit
+            for index in show[maybe[:count] & enabled & inside]:
                 self.maybe[index] |= 1 << bit
-            for index in np.nonzero(sure_ev)[0]:
-                end = index + COUNT_WINDOW
-                if end < length:
-                    self.ends[end].append((bit, self.start + index + 1))
-            for index in np.nonzero((sure_ev | maybe_ev) & enable)[0]:
-                if index + 1 < length:
-                    self.early[index + 1] |= 1 << bit
+                self.early[index] |= 1 << bit
 
     def run(self):
         for event in self.events:
@@ -1014,6 +1009,12 @@ class ControlModel:
         self.nco_freq = [0] * n_beam
         self.nco_rate = [0] * n_beam
 
+        # Generator runs of re-steer requests, while no training or automatic mode can start one
+        self.gen_pending = {}
+        self.gen_runs = []
+        self.gen_current = None
+        self.gen_known = True
+
         # Registers that hardware changes
         self.seq_count = Timeline(0)
         self.seq_outcome = Timeline(0)
@@ -1075,13 +1076,11 @@ class ControlModel:
     def later(self, cycle, action):
         self.pending.setdefault(cycle, []).append(action)
 
-    def hw_event(self, bit, cycle, first=None, certain=None, sure=True):
-        first = cycle + 1 if first is None else first
-        certain = first + STATUS_SLACK if certain is None else certain
-        self.interrupts.event(bit, cycle, first, certain, sure)
+    def hw_event(self, bit, cycle, sure=True):
+        self.interrupts.event(bit, cycle, cycle + STATUS_LAG, cycle + STATUS_LAG, sure)
 
     def status_set(self, timeline, cycle, value):
-        timeline.set(cycle + 1, cycle + 1 + STATUS_SLACK, value)
+        timeline.set(cycle + STATUS_LAG, cycle + STATUS_LAG, value)
 
     def in_reset(self, end, cycle):
         return cycle < end
@@ -1146,12 +1145,16 @@ class ControlModel:
             _, bank, beam = where[:3]
             if bank == self.master[beam] or self.shadow[beam] != FREE:
                 return SLVERR
+            if self.generator_holds(beam, event.cycle - 1):
+                return SLVERR
             return self.generator_judge(event, beam)
         name = where[1]
         if name in ("SHIFT0", "SHIFT1"):
             beam = where[2]
             bank = 0 if name == "SHIFT0" else 1
             if bank == self.master[beam] or self.shadow[beam] != FREE:
+                return SLVERR
+            if self.generator_holds(beam, event.cycle - 1):
                 return SLVERR
             return self.generator_judge(event, beam)
         if name == "SKEW":
@@ -1161,6 +1164,8 @@ class ControlModel:
             bits = event.data & strobe_mask(event.strb)
             for beam in range(self.params.n_beam):
                 if bits >> beam & 1 and self.shadow[beam] != FREE:
+                    return SLVERR
+                if bits >> beam & 1 and self.generator_holds(beam, event.cycle - 1):
                     return SLVERR
                 if bits >> (8 + beam) & 1 and self.shadow[beam] != READY:
                     return SLVERR
@@ -1184,6 +1189,7 @@ class ControlModel:
             return
         if where[0] == "adapt":
             self.adapt.apply_write(where, event, resp, cycle, self)
+            self.generator_request(where, event, resp, cycle)
             return
         if where[0] == "nav":
             self.nav.apply_write(where, event, resp, cycle, self)
@@ -1237,6 +1243,8 @@ class ControlModel:
         if name == "CTRL":
             self.ctrl = merge(self.ctrl, data, strb, 0x6)
             self.adapt.ctrl_written(cycle, self.ctrl)
+            if self.ctrl & 4:
+                self.gen_known = False
         elif name == "RESET":
             if bits & 1 and not self.in_reset(self.rx_end, cycle):
                 self.rx_end = cycle + RST_LEN
@@ -1293,10 +1301,71 @@ class ControlModel:
         elif name == "SHADOW_CTRL":
             state = list(self.judged_shadow)
             for beam in range(n_beam):
-                if bits >> beam & 1 and state[beam] == FREE:
+                if bits >> beam & 1 and state[beam] == FREE and not self.generator_holds(
+                        beam, cycle - 1):
                     self.shadow[beam] = READY
                 if bits >> (8 + beam) & 1 and state[beam] == READY:
                     self.shadow[beam] = FREE
+
+    # Generator runs
+
+    def generator_request(self, where, event, resp, cycle):
+        """Re-steer requests, and the settings that let the generator run unseen."""
+        if resp != OKAY or where[1] != "beam":
+            return
+        name, beam = where[2], where[3]
+        bits = event.data & strobe_mask(event.strb)
+        if name == "TRAIN_CFG" and self.adapt.beams[beam]["TRAIN_CFG"] & adapt_model.TRAIN_CFG_EN:
+            self.gen_known = False
+        if name != "TRAIN_CTRL" or not bits & 1 or not self.gen_known:
+            return
+        running = self.gen_current is not None and self.gen_current["beam"] == beam
+        if self.shadow[beam] != FREE or running:
+            return
+        self.gen_pending.setdefault(beam, cycle)
+
+    def generator_holds(self, beam, cycle):
+        return any(run["beam"] == beam and run["start"] <= cycle <= run["ready"]
+                   for run in self.gen_runs)
+
+    def generator_step(self, cycle):
+        """Take the lowest pending re-steer once the generator is idle."""
+        current = self.gen_current
+        if current is not None and cycle <= current["ready"]:
+            return
+        self.gen_current = None
+        for beam in sorted(self.gen_pending):
+            if self.gen_pending[beam] >= cycle:
+                continue
+            del self.gen_pending[beam]
+            if self.shadow[beam] != FREE:
+                continue
+            params = self.params
+            length = 2 * params.n_elem * params.n_tap + params.n_elem + GEN_RUN_EXTRA
+            run = {"beam": beam, "start": cycle, "ready": cycle + 1 + length}
+            self.gen_runs.append(run)
+            self.gen_current = run
+            self.later(run["ready"] + 1, self._generator_mark(run))
+            return
+
+    def _generator_mark(self, run):
+        def action():
+            beam = run["beam"]
+            if run.get("stopped") or self.shadow[beam] != FREE:
+                return
+            self.shadow[beam] = READY
+            self.adapt.unknown_banks.add((1 - self.master[beam], beam))
+            self.adapt.marks.append((run["ready"] + 1, beam))
+        return action
+
+    def generator_reset(self, cycle):
+        """A control-plane reset drops every request and stops the run."""
+        self.gen_pending = {}
+        current = self.gen_current
+        if current is not None and cycle <= current["ready"]:
+            current["stopped"] = True
+            current["ready"] = cycle - 1
+        self.gen_current = None
 
     # Reads
 
@@ -1328,8 +1397,10 @@ class ControlModel:
             self.reads.append(ReadPrediction(event, OKAY, value))
             return
         kind, name, index = (where + (None,))[:3]
-        if not self.generator_logged(cycle) and self.adapt.learn_register(self, event, name,
-                                                                           index, cycle):
+        if name == "SHADOW_STATE" and self.gen_known:
+            pass
+        elif not self.generator_logged(cycle) and self.adapt.learn_register(self, event, name,
+                                                                             index, cycle):
             self.reads.append(ReadPrediction(event, OKAY, 0, 0, note="generated"))
             return
         value = self.register_value(kind, name, index, cycle)
@@ -1639,7 +1710,8 @@ class ControlModel:
         count = len(cancelled)
         self.cancel_total = min(COUNT_MAX, self.cancel_total + count)
         self.status_set(self.cancel_cnt, cycle, self.cancel_total)
-        self.hw_event(IRQ_CANCEL, cycle, sure=count > 0)
+        if count:
+            self.hw_event(IRQ_CANCEL, cycle)
         keep_beams = 0
         if keep is not None and keep.kind == KIND_SWAP:
             keep_beams = keep.arg0
@@ -1661,12 +1733,11 @@ class ControlModel:
         if self.load_cycle == cycle:
             first = self.load_frame + 1
             self.arm = False
-            self.arm_reg.set(cycle, cycle + 1 + STATUS_SLACK, 0)
-            self.hw_event(IRQ_TS_LOADED, cycle, first=cycle,
-                          certain=cycle + 1 + STATUS_SLACK)
+            self.arm_reg.set(cycle + 1, cycle + 1, 0)
+            self.hw_event(IRQ_TS_LOADED, cycle)
             self.frame_next = self.load_value + self.frame_len
             if self.frame_len != self.load_frame_len:
-                self.frame_next_reg.set(first, cycle + 1 + STATUS_SLACK,
+                self.frame_next_reg.set(first, cycle + 1 + FRAME_NEXT_SLACK,
                                         self.frame_next if self.frame_len else None)
             marks.append("load")
             self.load_cycle = None
@@ -1679,17 +1750,17 @@ class ControlModel:
             self.load_value = self.ts_load
             self.load_frame_len = self.frame_len
             value = self.ts_load + self.frame_len if self.frame_len else None
-            self.frame_next_reg.set(cycle + 1, self.load_cycle + 1 + STATUS_SLACK, value)
+            self.frame_next_reg.set(cycle + 1, self.load_cycle + 1 + FRAME_NEXT_SLACK, value)
             return
         if frame:
             self.boundary_ts.add(now)
             self.frame_next = now + self.frame_len
-            self.status_set(self.frame_next_reg, cycle,
-                            self.frame_next if self.frame_len else None)
+            self.frame_next_reg.set(cycle + 1, cycle + 1 + FRAME_NEXT_SLACK,
+                                    self.frame_next if self.frame_len else None)
         elif self.frame_len and now == self.frame_next:
             self.boundary_ts.add(now)
             self.frame_next = now + self.frame_len
-            self.status_set(self.frame_next_reg, cycle, self.frame_next)
+            self.frame_next_reg.set(cycle + 1, cycle + 1 + FRAME_NEXT_SLACK, self.frame_next)
 
     def applies_blocked(self, cycle):
         return self.load_cycle is not None and self.load_frame < cycle
@@ -1730,6 +1801,9 @@ class ControlModel:
             for event, resp in zip(writes, decisions):
                 self.write_resp[id(event)] = resp
                 self.apply_write(event, resp, cycle)
+            if self.ctl_start == cycle:
+                self.generator_reset(cycle)
+            self.generator_step(cycle)
             if self.auto is not None and self.nav.auto(cycle):
                 self.generator_events(cycle)
 
@@ -2003,19 +2077,32 @@ class Datapath:
         maybe &= ~sure
         self.counts["OUT_SAT_CNT"] = (sure, maybe)
 
-        # Receive saturation events
-        sat_sure = (self.counts["SAT_CNT"][0].any(axis=1)
-                    | self.counts["OUT_SAT_CNT"][0].any(axis=1))
-        sat_maybe_any = (self.counts["SAT_CNT"][1].any(axis=1)
-                         | self.counts["OUT_SAT_CNT"][1].any(axis=1))
-        sat_maybe_any &= ~sat_sure
+        # Receive saturation events, uncertain where a receive reset meets them in flight
+        ingest_flight = np.zeros(length, dtype=bool)
+        output_flight = np.zeros(length, dtype=bool)
+        for cycle in c.rx_resets[1:]:
+            at = cycle - start
+            ingest_flight[max(at - RX_SAT_INGEST, 0):max(at, 0)] = True
+            output_flight[max(at - RX_SAT_OUTPUT, 0):max(at, 0)] = True
+        any_sat = sat.any(axis=1)
+        ingest_sure = (sat & ~sat_maybe).any(axis=1) & ~ingest_flight
+        ingest_maybe = (sat_maybe.any(axis=1) | (any_sat & ingest_flight)) & ~ingest_sure
+        any_beam_sat = beam_sat.any(axis=1)
+        output_sure = any_beam_sat & self.valid_any & ~out_amb & ~output_flight
+        output_maybe = (out_amb | any_beam_sat) & ~output_sure
 
-        # Past the end of the sample logs every cycle may hold a saturation
+        # Events by their event cycle, and past the end of the sample logs any cycle may hold one
+        total = length if self.windowed else max(length, c.stop - start + 1)
+        sat_sure = np.zeros(total, dtype=bool)
+        sat_maybe_any = np.zeros(total, dtype=bool)
+        for lag, sure, maybe in ((RX_SAT_INGEST, ingest_sure, ingest_maybe),
+                                 (RX_SAT_OUTPUT, output_sure, output_maybe)):
+            count = max(0, min(length, total - lag))
+            sat_sure[lag:lag + count] |= sure[:count]
+            sat_maybe_any[lag:lag + count] |= maybe[:count]
+        sat_maybe_any[length:] = True
+        sat_maybe_any &= ~sat_sure
         self.sat_events = (sat_sure, sat_maybe_any)
-        missing = c.stop - start + 1 - length
-        if missing > 0 and not self.windowed:
-            sat_sure = np.concatenate([sat_sure, np.zeros(missing, dtype=bool)])
-            sat_maybe_any = np.concatenate([sat_maybe_any, np.ones(missing, dtype=bool)])
         if not self.windowed:
             c.interrupts.bulk_events(IRQ_RX_SAT, sat_sure, sat_maybe_any)
 
