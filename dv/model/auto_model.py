@@ -203,9 +203,19 @@ def check_commands(control, state, params):
     for cycle, beam, _, _, _ in state.log.meas:
         meas_cycles.setdefault(beam, []).append(cycle)
     boundaries = control.boundary_ts
+    applied = {id(entry) for _, entries in control.applies for entry in entries}
+    last_map = None
     checked = 0
     for cycle, now, cmd, reason in state.hw_commands:
         checked += 1
+        if cmd.source == SRC_HANDOVER and cmd.kind == KIND_MAP and reason == 0:
+            expected = role_map(params.n_beam, None if cmd.immediate else last_map)
+            if expected is not None and mask_word(cmd.arg0, params.n_beam) != expected:
+                state.fail(cycle, "scheduler map word (%s)" % (
+                    "initial roles" if cmd.immediate else "after the handover"),
+                    "%08x" % expected, "%08x" % mask_word(cmd.arg0, params.n_beam))
+            if id(cmd) in applied:
+                last_map = cmd.arg0
         if cmd.source == SRC_HANDOVER:
             if cmd.kind == KIND_SWAP:
                 if cmd.arg0 == 0 or cmd.arg0 & (cmd.arg0 - 1):
@@ -237,6 +247,28 @@ def check_commands(control, state, params):
                 state.fail(cycle, "tracker load timestamp",
                            "a multiple of 2^18 or a measurement, plus %d" % load_offset, cmd.ts)
     return checked
+
+
+def mask_word(word, n_beam):
+    kept = 0
+    for port in range(n_beam):
+        kept |= 3 << 2 * port | 1 << (8 + port) | 3 << (16 + 2 * port) | 1 << (24 + port)
+    return word & kept
+
+
+def role_map(n_beam, previous):
+    """The scheduler's map: the initial roles, or the roles after a handover from a map."""
+    if previous is None:
+        beams = list(range(n_beam))
+    else:
+        old = [previous >> 2 * port & 3 for port in range(n_beam)]
+        beams = [old[2], old[0]] + old[3:] + [old[1]]
+    word = 0
+    for port, beam in enumerate(beams):
+        word |= beam << 2 * port | 1 << (8 + port) | beam << (16 + 2 * port)
+        if port < 2:
+            word |= 1 << (24 + port)
+    return word
 
 
 def check_map_word(state, cycle, word, n_beam):
