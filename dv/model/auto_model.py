@@ -1,5 +1,7 @@
 # Landshut-BF automatic mode: what the scheduler, tracker and generator do
 
+import bisect
+import copy
 import os
 
 import numpy as np
@@ -196,8 +198,6 @@ def open_irq(control, first):
 def check_commands(control, state, params):
     """Each scheduler and tracker command against the rules of its source."""
     nav = control.nav
-    frame_len = control.frame_len
-    ho_cfg = nav.regs.get("HO_CFG", 0x2F200801) if hasattr(nav, "regs") else 0x2F200801
     load_offset = max(nav.regs.get("TRK_CFG", 0x10000000) >> 16, LOAD_OFFSET_MIN)
     meas_cycles = {}
     for cycle, beam, _, _, _ in state.log.meas:
@@ -366,8 +366,6 @@ def word_distance(seen, expected):
 
 def check_tracker(control, state, params, events):
     """Replay every tracked beam's loop and judge each tracker load's frequency and rate."""
-    import copy
-    import bisect
     import nav_model
 
     log = state.log
@@ -646,8 +644,7 @@ def check_generator(control, state, params, tally):
                                                          ok=lambda: None,
                                                          fail=lambda *args: None))
                     quiet = Quiet(trial)
-                    regs_used = regs
-                    quiet.run(label, regs_used, beam, bank, shift, weights, rot)
+                    quiet.run(label, regs, beam, bank, shift, weights, rot)
                     if not quiet.failed:
                         outcome = (weights, rot, keep)
                         break
