@@ -174,7 +174,10 @@ Weaknesses
        is taken from ``beam_mast``. The interrupt bits of the scheduler and
        the adaptive loop stay open from ``INIT`` on. A control-plane reset in
        automatic mode and a generator run stopped by software are not
-       followed by the bank check.
+       followed by the bank check. Every training result of the navigation
+       tests, ``nav_mast_pass_long`` included, is a fallback, so the banks
+       checked in automatic mode hold steering weights and their re-steers,
+       and no adaptive weights.
    * - Long logs
      - A log longer than one window (262,144 cycles) is checked window by
        window, which runs no ``MEASURE`` line other than ``RESID_FREQ``.

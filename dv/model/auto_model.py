@@ -623,21 +623,24 @@ def check_generator(control, state, params, tally):
                         w_h = np.vdot(weights, h)
                         rot = (theta / 2.0 ** 32 + phi / 2.0 ** 16
                                - (np.angle(w_h) / (2 * np.pi) if abs(w_h) > 0 else 0.0))
-                        options.append((weights, rot, ("adaptive" if not (fallback or steer)
-                                                       else "steering", w, a, rot)))
+                        mode = "adaptive" if not (fallback or steer) else "steering"
+                        options.append((weights, rot, (mode, w, a, rot),
+                                        "training result, %s weights" % mode))
                     elif held[beam] is None:
-                        options.append((a / n_elem, 0.0, None))
+                        options.append((a / n_elem, 0.0, None, "re-steer before any training"))
                     else:
                         mode, w, a0, rot = held[beam]
                         if mode == "adaptive" and not steer:
-                            options.append((w * a * np.conj(a0), rot, held[beam]))
+                            options.append((w * a * np.conj(a0), rot, held[beam],
+                                            "re-steer of adaptive weights"))
                         else:
-                            options.append((a / n_elem, rot, held[beam]))
+                            options.append((a / n_elem, rot, held[beam],
+                                            "re-steer of steering weights"))
                 if not trained and not steered:
                     state.fail(cycle, label, "a training result or re-steer request before the "
                                "run", "none")
                 outcome = None
-                for weights, rot, keep in options:
+                for weights, rot, keep, name in options:
                     trial = adapt_model.AdaptChecker(types.SimpleNamespace(params=params), None,
                                                      types.SimpleNamespace(
                                                          passed=0, failed=0, mismatches=[],
@@ -646,12 +649,13 @@ def check_generator(control, state, params, tally):
                     quiet = Quiet(trial)
                     quiet.run(label, regs, beam, bank, shift, weights, rot)
                     if not quiet.failed:
-                        outcome = (weights, rot, keep)
+                        outcome = (weights, rot, keep, name)
                         break
                 if outcome is None and options:
                     outcome = options[0]
                 if outcome is not None:
-                    judge.judge_bank(label, regs, beam, bank, shift, outcome[0], outcome[1])
+                    judge.judge_bank("%s (%s)" % (label, outcome[3]), regs, beam, bank, shift,
+                                     outcome[0], outcome[1])
                     if trained:
                         held[beam] = outcome[2]
                 judged += 1
