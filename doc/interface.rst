@@ -3403,13 +3403,13 @@ At 350 km/h, 5 m and 28 GHz these are 1,816 Hz, 30.3 kHz/s and 2.06 MHz/s^2
 per metre of ``b``, and the error lasts about ``d / v`` = 51 ms on either side
 of the mast.
 
-While the loop settles within a few frames of that time, it follows the
-error with a phase error of ``T^2 drho / beta`` turns and leaves a mean
-frequency error of ``T^2 ddf / beta`` in each frame, plus a ramp of
-``drho T / 2`` either way within the frame, because the NCO rate carries the
-predicted rate alone. Both grow with ``T^2``. Once the phase error reaches
-half a turn the phase detector slips cycles, and the loop removes nothing of
-the error near the mast. The 50 Hz target therefore needs
+While the loop settles in a time well below ``d / v``, it follows the error
+with a phase error of ``T^2 drho / beta`` turns and leaves a mean frequency
+error of ``T^2 ddf / beta`` in each frame, plus a ramp of ``drho T / 2``
+either way within the frame, because the NCO rate carries the predicted rate
+alone. The phase error and the mean grow with ``T^2``. Once the phase error
+reaches half a turn the phase detector slips cycles, and the loop removes
+nothing of the error near the mast. The 50 Hz target therefore needs
 
 .. code-block:: text
 
