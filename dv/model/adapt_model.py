@@ -26,6 +26,8 @@ TX_LEVEL_RESET = 0x4000
 FS_REF_RESET = 0x03A83B
 CARRIER_RESET = 0x4000
 TRAIN_CFG_RESET = 0x00040100
+# Apply lead of timed commands: a swap of sample T applies in the cycle of now = T - A_LEAD
+A_LEAD = 16
 
 # Physical constants of the reference flow
 FS = 400.0e6
@@ -969,6 +971,12 @@ class AdaptChecker:
         later = [c for c, b in control.adapt.marks if b == beam and c > marks[0]]
         if later:
             last = min(last, later[0])
+
+        # A swap makes the bank active, and a later read of the beam's shadow is another bank
+        swaps = [sample - A_LEAD for sample, *_ in control.bank_segments[beam][1:]
+                 if sample - A_LEAD > marks[0]]
+        if swaps:
+            last = min(last, swaps[0])
         coef = {}
         shift = None
         for cycle, kind, *rest in control.adapt.learned:
