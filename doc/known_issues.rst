@@ -36,15 +36,6 @@ Failing tests kept in the suite
        rms), and at closest approach 2 cm. At 1 ms frames the same bias
        gives 1.6 Hz rms. The loop as specified cannot meet the target with
        this bias and frame length, so the case stays a known failure.
-   * - ``ctl_shadow_gen`` (top level)
-     - A ``SHADOW_CTRL.READY`` write judged while a generator run holds the
-       beam's shadow gets ``OKAY`` and stops the run, which leaves part of
-       the run's coefficients and the old shifts in the shadow, where the
-       interface specification (Coefficient generator, Runs) refuses the bit
-       with ``SLVERR`` and lets the run finish. It fails in five of its
-       seven cases, from the run's start cycle to its ready mark. The cases
-       outside the hold pass, and the generator's start, writes and ready
-       mark fall on the specified cycles.
    * - ``low_load`` at ``N_ELEM`` 32 (solver testbench)
      - At ``LOAD`` of 2^-12 with three 31 dB interferers the weight error
        reaches 2^-9.7 against the 2^-10 bound. The specification states
