@@ -142,8 +142,8 @@ time, reading ``in.txt``, ``out.txt``, ``tx.txt`` and ``elem.txt`` forward,
 so the memory does not grow with the run. The windowed check gives the same
 results as the whole one and fails every ``MEASURE`` line other than
 ``RESID_FREQ``. ``nav_mast_pass_long`` (4.4 million cycles) took 36 minutes
-on a loaded machine with ``make test-long`` and at most 2.8 GB in one
-process.
+on a loaded machine with ``make test-long``, at most 2.8 GB in one process,
+and its check alone at most 2.0 GB.
 
 Automatic mode
 ~~~~~~~~~~~~~~
