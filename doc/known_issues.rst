@@ -115,11 +115,20 @@ Weaknesses
 
    * - Weakness
      - Detail
-   * - Status timing is checked within a window
-     - The reference model accepts a status bit or hardware-set status
-       register from one to two cycles after its event, as the interface
-       specification allows, so ``irq`` edges inside that window are not
-       checked exactly.
+   * - Status timing left open
+     - The reference model checks every ``INT_STAT`` bit it predicts, ``irq``
+       and the status registers (``SEQ_STATUS``, ``LATE_TS``, ``LATE_CMD``,
+       ``LAST_INS_NOW``, ``LAST_INS_T``, ``CANCEL_CNT``,
+       ``NAV_STATUS.REJECT_CNT``, ``STALE`` and ``ALARM``) in the exact
+       cycle that the interface specification gives. Three cases stay open.
+       A receive saturation of a sample that a receive reset meets in
+       flight, or whose static settings change in flight, may or may not
+       set ``RX_SAT``. ``FRAME_NEXT`` has no specified cycle, so it is
+       accepted in the cycle after a boundary or the one after that. The
+       bits of the adaptive loop (``TRAIN_SKIP``, ``SLOT_CONFLICT``,
+       ``WEAK_TRAIN``, ``FALLBACK`` and ``WEIGHTS_READY``, once a training
+       window or re-steer has been requested) and of the handover scheduler
+       in automatic mode are not predicted.
    * - Counters near resets and setting changes
      - Counter reads whose value depends on where in the pipeline a sample
        is counted, near a receive reset or a counter clear, are not checked.
@@ -143,16 +152,26 @@ Weaknesses
      - ``DC``, ``GAIN``, ``SKEW``, ``ELEM_EN``, ``TX_CAL`` and ``TX_CONJ``
        are checked only when they are changed while their path is idle.
    * - Automatic mode at the top level
-     - From the ``HO_CTRL.INIT`` write on, the reference model does not
-       predict beam and element data, beam-state reads or ``irq``, because
-       the scheduler's and tracker's commands are not visible at the ports.
-       The navigation tests check roles, ``m_beam_tid``, one sample per
-       valid tag and constant latency on their own. The handover with a
-       bank swap on one sample is checked through shadow-state reads and the
-       ``m_beam_tid`` switch, not bit for bit. ``nav_mast_pass_long`` logs
-       element samples, beam outputs and transmit samples only up to
-       ``INIT``, so its check after ``INIT`` covers the register responses,
-       the navigation records and the residual frequency alone.
+     - The model takes the scheduler's decisions as given. Whether a
+       window, a swap, a handover or a deferral is due, and when, is checked
+       by the navigation tests on their own. The model checks each command's
+       form and timestamp and predicts every sample and register it changes.
+       The tracker and generator checks are fed with the predictions, the
+       correlator's measurements, the solver's weights and the direction
+       taken from the tracker's and generator's inputs, whose own float64
+       checks run in the unit testbenches only. The mast in ``m_beam_tid``
+       is taken from ``beam_mast``. The interrupt bits of the scheduler and
+       the adaptive loop stay open from ``INIT`` on. A control-plane reset in
+       automatic mode and a generator run stopped by software are not
+       followed by the bank check. Every training result of the navigation
+       tests, ``nav_mast_pass_long`` included, is a fallback, so the banks
+       checked in automatic mode hold steering weights and their re-steers,
+       and no adaptive weights.
+   * - Long logs
+     - A log longer than one window (262,144 cycles) is checked window by
+       window, which runs no ``MEASURE`` line other than ``RESID_FREQ``.
+       ``nav_mast_pass_long`` has no modem traffic, so its check covers
+       ``s_tx_tready`` but no ``m_elem`` sample.
    * - Geometry outputs
      - Angle, range, Doppler and rate are checked against float64 in the
        geometry testbench only. No port shows them, so the top level checks
@@ -217,6 +236,13 @@ Weaknesses
        multiple drivers of the argument of the arbiter's rotation function
        and stops. The combiner's valid path across swaps is checked in
        simulation only.
+   * - Transmit bank-select checks
+     - ``tx_random`` and ``tx_timed`` swap every beam on one sample, so no
+       check of theirs can tell a beam's transmit coefficient or gain
+       select from beam 0's, and no checker assertion covers them.
+       ``tx_beam_selects`` swaps only some beams, each on its own sample,
+       and is the catching test of the two deliberate faults that take
+       every beam's select from beam 0.
    * - Verilator
      - ``make vl-all`` builds one Verilator bench per parameter set of the
        test lists (15 benches, each holding the tests of every area), runs

@@ -10,6 +10,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import adapt_model  # noqa: E402
+import auto_model  # noqa: E402
 import lsbf_model as model  # noqa: E402
 import nav_model  # noqa: E402
 import tx_model  # noqa: E402
@@ -324,7 +325,7 @@ def run_measures(log, tally, tag_index):
                 tally.ok()
         elif name == "RESID_FREQ":
             nav_model.measure_resid(words, where, tally, log)
-        elif name in adapt_model.MEASURES:
+        elif name in adapt_model.MEASURES or name in auto_model.MEASURES:
             pass
         else:
             print("check: error: %s: unknown measurement %s" % (where, name))
@@ -335,6 +336,9 @@ def run_measures(log, tally, tag_index):
 
 
 def check(folder):
+    import stream_check
+    if stream_check.needs_windows(folder):
+        return stream_check.check(folder)
     tally = Tally()
     started = time.time()
     print("check: reading %s" % folder)
@@ -371,6 +375,7 @@ def check(folder):
         print("check: comparing transmit samples")
         tx_model.compare(log, log.tx, prediction, prediction.tx_paths, tally)
     nav_model.compare(prediction, tally, log)
+    auto_model.compare(prediction, tally, log)
     run_measures(log, tally, tag_index)
     adapt_model.check_log(log, prediction, tally, folder)
 
