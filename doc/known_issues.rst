@@ -289,8 +289,9 @@ Weaknesses
 
        ``make formal`` and ``make mutants`` were timed on three job slots
        while other work kept the load average of the eight cores between 40
-       and 75. ``make formal`` took 126 s (104 s of CPU time, the sequencer
-       job last), so eight idle cores should need about one minute.
+       and 75. ``make formal`` took 66 s and 126 s in two runs (about 100 s of
+       CPU time, the sequencer job last), so eight idle cores should need
+       about one minute.
        ``make mutants`` took 1,322 s (31 CPU minutes). Its longest case, the
        equivalence proof of ``m36``, took 810 s there but needs only about
        100 s of CPU time, so eight idle cores should need about five
