@@ -193,7 +193,7 @@ def apply_copy(row, build):
 def top_cases(args, folder, file_list):
     options = argparse.Namespace(sim=args.sim, rinit=args.rinit, rtl=file_list, tb="dv/tb.f", verilated=None,
                                  lists=os.path.join(ROOT, "dv/tests/*.list"),
-                                 build=os.path.join(folder, "tests"))
+                                 build=os.path.join(folder, "tests"), wall_limit=run_tests.WALL_LIMIT_S)
     return run_tests.cases(options)
 
 

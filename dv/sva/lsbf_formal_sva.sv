@@ -207,7 +207,7 @@ module lsbf_seq_apply_sva #(
     end
   end
 `else
-  // Follow every accepted command until it applies or is cancelled
+  // Refuse and report late commands
   a_late_refused :
   assert property (@(posedge clk) disable iff (!rst_n) late_rule |-> !accept);
 
@@ -216,32 +216,33 @@ module lsbf_seq_apply_sva #(
       rsp_valid && rsp_refused &&
       (rsp_reason == `LSBF_REASON_LATE || rsp_reason == `LSBF_REASON_INVALID));
 
+  // Leave the next assertion out of the Verilator benches, because version 5.052 cannot carry
+  // a local variable through the repetition
+`ifndef VERILATOR
+  function automatic logic waiting(input logic [ENT_W-1:0] entry);
+    return held(entry) && !cancel_all &&
+        (load_pending || {1'b0, entry[TS_W-1:0]} > {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD));
+  endfunction
+
+  function automatic logic leaving(input logic [ENT_W-1:0] entry, input logic overridden);
+    return (cancel_all && !due(entry)) || (held(entry) && due(entry) && applied(entry, overridden));
+  endfunction
+
+  // Follow every accepted command until it applies or is cancelled
+  // verilog_format: off
   property p_applied_on_time;
-    logic [ENT_W-1:0] entry
-    ;
+    logic [ENT_W-1:0] entry;
     logic overridden;
-    @(posedge clk) disable iff (!rst_n) (accept,
-    entry = take_entry
-    ,
-    overridden = 1'b0
-    ) |=> (held(
-        entry
-    ) && !cancel_all &&
-        (load_pending || {1'b0, entry[TS_W-1:0]} > {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD)),
-    overridden = overridden || overrides(entry)
-    ) [* 0: $] ##1 (cancel_all && !due(
-        entry
-    )) || (held(
-        entry
-    ) && due(
-        entry
-    ) && applied(
-        entry, overridden
-    ));
+    @(posedge clk) disable iff (!rst_n)
+    (accept, entry = take_entry, overridden = 1'b0) |=>
+        (waiting(entry), overridden = overridden || overrides(entry)) [* 0:$]
+        ##1 leaving(entry, overridden);
   endproperty
+  // verilog_format: on
 
   a_applied_on_time :
   assert property (p_applied_on_time);
+`endif
 `endif
 
 endmodule
