@@ -275,6 +275,11 @@ Weaknesses
        cycles, 144 s of CPU time) ends within the runner's 900 s limit only
        while it gets more than a sixth of a core, which is why it timed out
        on a loaded machine before.
+
+       The benches leave out ``a_applied_on_time``, the concurrent twin of
+       the sequencer's proof that a command applies exactly at its
+       timestamp, because Verilator 5.052 cannot carry a property's local
+       variable through a repetition. The simulator runs it.
    * - CI time
      - The test command runs lint, the model's own tests, every unit
        testbench case, 24 SINR scenarios, every top-level test, the
