@@ -410,8 +410,8 @@ concurrent assertions, bound into the design, that run in every simulation.
        late or invalid; an accepted command, picked freely by the proof and
        formed from the granted source's request, stays queued until
        ``now = T - A`` and leaves in exactly that cycle with its swap, NCO
-       load or map on the apply outputs, unless a
-       timestamp load or control reset cancels it; among commands of one
+       load or map on the apply outputs, unless a timestamp load or control
+       reset cancels it; among commands of one
        target and timestamp the last accepted wins; nothing applies while a
        load is pending; every shadow state change has its cause; the guard
        lasts ``GUARD_LEN`` cycles; a master select flips only on an applied
@@ -425,7 +425,8 @@ concurrent assertions, bound into the design, that run in every simulation.
        mark is refused while the generator holds the shadow, and a held
        shadow stays free until the generator's own ready mark; the generator
        writes and marks ready only a free shadow of the beam it runs, one
-       beam at a time
+       beam at a time; a swap is queued only on a ready shadow and a discard
+       frees only a ready one, by the beam state's transition rules
      - ABC ``pdr``
    * - ``lsbf_beam_out``: receive beam output
      - 4 beams, 16-bit timestamps
