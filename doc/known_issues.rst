@@ -297,10 +297,10 @@ Weaknesses
        and 75. ``make formal`` took 66 s and 126 s in two runs (about 100 s of
        CPU time, the sequencer job last), so eight idle cores should need
        about one minute.
-       ``make mutants`` took 1,322 s (31 CPU minutes). Its longest case, the
-       equivalence proof of ``m36``, took 810 s there but needs only about
-       100 s of CPU time, so eight idle cores should need about five
-       minutes.
+       ``make mutants`` took 1,322 s and 870 s in two runs (about 30 CPU
+       minutes). Its longest case, the equivalence proof of ``m36``, took
+       810 s and 507 s there but needs only about 110 s of CPU time, so eight
+       idle cores should need about five minutes.
    * - Synthesis timing
      - The full default build was synthesized once, before the timing
        fixes (``make synth``): 2.9 million cells, the layout estimate met
