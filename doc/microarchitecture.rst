@@ -603,12 +603,18 @@ Training correlator
 - ``res_valid`` also waits for the first sequence's peak and phase, so every
   first-sequence result is complete when the solver starts.
 - The beam lags and the element taps share one complex multiply-accumulate,
-  ``lsbf_corr_mac``. It copies the operand that many MACs share (the beam
-  sample, or the training sample of the element side) into a register of
-  its own, and takes the other operand one cycle later. Products, their sum
-  and the accumulate each have a stage, and the accumulator adds its low and
-  high halves in consecutive cycles. A sum is complete three cycles after
-  the last sample that a single-stage MAC would have taken.
+  ``lsbf_corr_mac``. It registers both operands beside its multipliers, so
+  an operand that many MACs share (the beam sample, the training sample of
+  the element side, an entry of the shared element line) drives only copy
+  registers. The lane therefore presents the training taps of the beam side
+  and the element line one place earlier on their shift registers. Products,
+  their sum and the accumulate each have a stage, and the accumulator adds
+  its low and high halves in consecutive cycles. A sum is complete three
+  cycles after the last sample that a single-stage MAC would have taken.
+- The channel vector multiplies each correlation by its tap in two halves.
+  The halves are joined in two parts, and the carry between the parts goes
+  into the following sum of two taps, so no carry-propagate add of the join
+  spans more than half a product.
 - Before its angle is measured, the vector of the peak lag is shifted left
   until one of its parts fills 18 bits, so the phase of a small correlation
   keeps the specified accuracy.

@@ -45,15 +45,13 @@ module lsbf_corr_beam (
   genvar l;
 
   // Multiply and accumulate every lag
-  // The taps come one cycle after the beam sample, which each MAC copies.
+  // The taps come in the same cycle as the beam sample, and each MAC registers both.
   wire [ACC_W*N_LAG-1:0] acc_i_flat;
   wire [ACC_W*N_LAG-1:0] acc_q_flat;
 
   generate
     for (l = 0; l < N_LAG; l = l + 1) begin : g_lag
-      lsbf_corr_mac #(
-          .COPY_X(1)
-      ) u_mac (
+      lsbf_corr_mac u_mac (
           .clk      (clk),
           .rst_n    (rst_n),
           .clear    (clear),

@@ -32,6 +32,9 @@ module lsbf_corr_elem #(
   localparam HI_W = ACC_W - LO_W;
   localparam PART_W = HI_W + TAP_W;
   localparam TERM_W = ACC_W + TAP_W;
+  localparam SPLIT_W = PART_W - LO_W;
+  localparam UPPER_W = TERM_W - LO_W - SPLIT_W;
+  localparam JOIN_POS = LO_W + SPLIT_W;
   localparam V_W = 62;
   localparam BITS_W = 6;
   localparam SCALE_W = 7;
@@ -51,15 +54,14 @@ module lsbf_corr_elem #(
   integer k;
 
   // Correlate every element at the tap lags
-  // The line comes one cycle after the training sample, which each MAC copies.
+  // The line comes in the same cycle as the training sample, and each MAC registers
+  // both.
   wire [ACC_W*N_SLOT-1:0] acc_i_flat;
   wire [ACC_W*N_SLOT-1:0] acc_q_flat;
 
   generate
     for (e = 0; e < N_SLOT; e = e + 1) begin : g_slot
-      lsbf_corr_mac #(
-          .COPY_X(0)
-      ) u_mac (
+      lsbf_corr_mac u_mac (
           .clk      (clk),
           .rst_n    (rst_n),
           .clear    (clear),
@@ -140,6 +142,8 @@ module lsbf_corr_elem #(
   wire [TAP_W*N_TAP-1:0] pick_taps = pick_taps_reg;
   wire [  V_W*N_TAP-1:0] term_i_flat;
   wire [  V_W*N_TAP-1:0] term_q_flat;
+  wire [  V_W*N_TAP-1:0] carry_i_flat;
+  wire [  V_W*N_TAP-1:0] carry_q_flat;
 
   generate
     for (j = 0; j < N_TAP; j = j + 1) begin : g_tap
@@ -154,6 +158,8 @@ module lsbf_corr_elem #(
       reg signed [PART_W-1:0] low_q_reg;
       reg signed [TERM_W-1:0] term_i_reg;
       reg signed [TERM_W-1:0] term_q_reg;
+      reg carry_i_reg;
+      reg carry_q_reg;
 
       always @(posedge clk) begin
         high_i_reg <= high_i * tap;
@@ -162,19 +168,25 @@ module lsbf_corr_elem #(
         low_q_reg  <= low_q * tap;
       end
 
-      // Join the halves
-      wire signed [TERM_W-1:0] shift_hi_i = {high_i_reg, {LO_W{1'b0}}};
-      wire signed [TERM_W-1:0] shift_hi_q = {high_q_reg, {LO_W{1'b0}}};
-      wire signed [TERM_W-1:0] wide_lo_i = {{(TERM_W - PART_W) {low_i_reg[PART_W-1]}}, low_i_reg};
-      wire signed [TERM_W-1:0] wide_lo_q = {{(TERM_W - PART_W) {low_q_reg[PART_W-1]}}, low_q_reg};
+      // Join the halves in two parts
+      // The carry between the parts is left to the pair sums, so no add here is
+      // longer than half the product.
+      wire [SPLIT_W:0] mid_i = {1'b0, high_i_reg[SPLIT_W-1:0]} + {1'b0, low_i_reg[PART_W-1:LO_W]};
+      wire [SPLIT_W:0] mid_q = {1'b0, high_q_reg[SPLIT_W-1:0]} + {1'b0, low_q_reg[PART_W-1:LO_W]};
+      wire [UPPER_W-1:0] upper_i = high_i_reg[PART_W-1:SPLIT_W] + {UPPER_W{low_i_reg[PART_W-1]}};
+      wire [UPPER_W-1:0] upper_q = high_q_reg[PART_W-1:SPLIT_W] + {UPPER_W{low_q_reg[PART_W-1]}};
 
       always @(posedge clk) begin
-        term_i_reg <= shift_hi_i + wide_lo_i;
-        term_q_reg <= shift_hi_q + wide_lo_q;
+        term_i_reg  <= {upper_i, mid_i[SPLIT_W-1:0], low_i_reg[LO_W-1:0]};
+        term_q_reg  <= {upper_q, mid_q[SPLIT_W-1:0], low_q_reg[LO_W-1:0]};
+        carry_i_reg <= mid_i[SPLIT_W];
+        carry_q_reg <= mid_q[SPLIT_W];
       end
 
-      assign term_i_flat[j*V_W+:V_W] = {{(V_W - TERM_W) {term_i_reg[TERM_W-1]}}, term_i_reg};
-      assign term_q_flat[j*V_W+:V_W] = {{(V_W - TERM_W) {term_q_reg[TERM_W-1]}}, term_q_reg};
+      assign term_i_flat[j*V_W+:V_W]  = {{(V_W - TERM_W) {term_i_reg[TERM_W-1]}}, term_i_reg};
+      assign term_q_flat[j*V_W+:V_W]  = {{(V_W - TERM_W) {term_q_reg[TERM_W-1]}}, term_q_reg};
+      assign carry_i_flat[j*V_W+:V_W] = {{(V_W - JOIN_POS - 1) {1'b0}}, carry_i_reg, {JOIN_POS{1'b0}}};
+      assign carry_q_flat[j*V_W+:V_W] = {{(V_W - JOIN_POS - 1) {1'b0}}, carry_q_reg, {JOIN_POS{1'b0}}};
     end
   endgenerate
 
@@ -189,19 +201,15 @@ module lsbf_corr_elem #(
   always @(posedge clk) begin
     for (k = 0; k < HALF; k = k + 1) begin
       if (2 * k + 1 < N_TAP) begin
-        pair_i_reg[k] <= $signed(
-            term_i_flat[2*k*V_W+:V_W]
-        ) + $signed(
-            term_i_flat[(2*k+1)*V_W+:V_W]
-        );
-        pair_q_reg[k] <= $signed(
-            term_q_flat[2*k*V_W+:V_W]
-        ) + $signed(
-            term_q_flat[(2*k+1)*V_W+:V_W]
-        );
+        pair_i_reg[k] <= $signed(term_i_flat[2*k*V_W+:V_W]) +
+            $signed(term_i_flat[(2*k+1)*V_W+:V_W]) + $signed(carry_i_flat[2*k*V_W+:V_W]) +
+            $signed(carry_i_flat[(2*k+1)*V_W+:V_W]);
+        pair_q_reg[k] <= $signed(term_q_flat[2*k*V_W+:V_W]) +
+            $signed(term_q_flat[(2*k+1)*V_W+:V_W]) + $signed(carry_q_flat[2*k*V_W+:V_W]) +
+            $signed(carry_q_flat[(2*k+1)*V_W+:V_W]);
       end else begin
-        pair_i_reg[k] <= $signed(term_i_flat[2*k*V_W+:V_W]);
-        pair_q_reg[k] <= $signed(term_q_flat[2*k*V_W+:V_W]);
+        pair_i_reg[k] <= $signed(term_i_flat[2*k*V_W+:V_W]) + $signed(carry_i_flat[2*k*V_W+:V_W]);
+        pair_q_reg[k] <= $signed(term_q_flat[2*k*V_W+:V_W]) + $signed(carry_q_flat[2*k*V_W+:V_W]);
       end
     end
   end

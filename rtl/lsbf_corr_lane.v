@@ -73,7 +73,7 @@ module lsbf_corr_lane #(
   localparam ADDR_W = `LSBF_SLOT_ADDR_W;
   localparam RECIP_W = `LSBF_RECIP_W;
   localparam LINE = N_TAP + `LSBF_SNAP_GROUPS - 1;
-  localparam SREG_LEN = `LSBF_CORR_SREG_LEN + 1;
+  localparam SREG_LEN = `LSBF_CORR_SREG_LEN;
   localparam OFFSET = `LSBF_CORR_BEAM_OFFSET;
   localparam LEAD = `LSBF_CORR_START_LEAD;
   localparam FEED_LEAD = `LSBF_CORR_FEED_LEAD;
@@ -284,8 +284,9 @@ module lsbf_corr_lane #(
 
   // Shift the training samples past both correlators
   // Entry i holds s[q - i]: the element side reads entry lag, the beam side
-  // entries 20 to 35, because the beam tap trails the element tap by 19 and
-  // its MACs take the taps one cycle after the beam sample.
+  // entries 19 to 34 one cycle ahead of its MACs, because the beam tap trails
+  // the element tap by 19. The beam side sees the clear of the window start
+  // as the shift register does.
   reg [CPLX_W-1:0] sreg_reg[0:SREG_LEN-1];
 
   always @(posedge clk) begin
@@ -299,11 +300,13 @@ module lsbf_corr_lane #(
 
   reg [CPLX_W*N_LAG-1:0] beam_taps;
   always @(*) begin
-    for (i = 0; i < N_LAG; i = i + 1) beam_taps[i*CPLX_W+:CPLX_W] = sreg_reg[OFFSET+1+i];
+    for (i = 0; i < N_LAG; i = i + 1) begin
+      beam_taps[i*CPLX_W+:CPLX_W] = tag_match ? {CPLX_W{1'b0}} : sreg_reg[OFFSET+i];
+    end
   end
 
-  // Register the element side's sample, which every MAC copies, and take the
-  // element line two places later to match
+  // Register the element side's sample, and take the element line one place
+  // later to match
   reg [CPLX_W-1:0] elem_sample_reg;
 
   always @(posedge clk) begin
@@ -350,7 +353,7 @@ module lsbf_corr_lane #(
   always @(*) begin
     for (e = 0; e < N_ELEM; e = e + 1) begin
       for (j = 0; j < N_TAP; j = j + 1) begin
-        elem_line[(e*N_TAP+j)*CPLX_W+:CPLX_W] = x_line[(e*LINE+j+2)*CPLX_W+:CPLX_W];
+        elem_line[(e*N_TAP+j)*CPLX_W+:CPLX_W] = x_line[(e*LINE+j+1)*CPLX_W+:CPLX_W];
       end
     end
   end

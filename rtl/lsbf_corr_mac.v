@@ -2,9 +2,7 @@
 
 `include "lsbf_defs.vh"
 
-module lsbf_corr_mac #(
-    parameter COPY_X = 1
-) (
+module lsbf_corr_mac (
     input  wire                        clk,
     input  wire                        rst_n,
     input  wire                        clear,
@@ -24,23 +22,22 @@ module lsbf_corr_mac #(
   localparam LO_W = 21;
   localparam HI_W = ACC_W - LO_W;
 
-  // Copy the shared operand beside the multipliers
-  // Every MAC of a lane copies the same word. The copies are kept apart, so
-  // each drives only its own four multipliers, and the other operand comes
-  // one cycle later to meet it.
-  reg [CPLX_W-1:0] copy_reg;
+  // Register both operands beside the multipliers
+  // Each MAC keeps its own copies, so a shared operand drives only copy
+  // registers, and neither multiplier input comes from a distant or heavily
+  // loaded register. The users present both operands one cycle ahead.
+  (* keep *) reg [CPLX_W-1:0] x_copy_reg;
+  (* keep *) reg [CPLX_W-1:0] s_copy_reg;
 
-  (* keep *)
   always @(posedge clk) begin
-    copy_reg <= COPY_X ? x : s;
+    x_copy_reg <= x;
+    s_copy_reg <= s;
   end
 
-  wire [CPLX_W-1:0] x_now = COPY_X ? copy_reg : x;
-  wire [CPLX_W-1:0] s_now = COPY_X ? s : copy_reg;
-  wire signed [SAMPLE_W-1:0] xi = x_now[SAMPLE_W-1:0];
-  wire signed [SAMPLE_W-1:0] xq = x_now[CPLX_W-1:SAMPLE_W];
-  wire signed [SAMPLE_W-1:0] si = s_now[SAMPLE_W-1:0];
-  wire signed [SAMPLE_W-1:0] sq = s_now[CPLX_W-1:SAMPLE_W];
+  wire signed [SAMPLE_W-1:0] xi = x_copy_reg[SAMPLE_W-1:0];
+  wire signed [SAMPLE_W-1:0] xq = x_copy_reg[CPLX_W-1:SAMPLE_W];
+  wire signed [SAMPLE_W-1:0] si = s_copy_reg[SAMPLE_W-1:0];
+  wire signed [SAMPLE_W-1:0] sq = s_copy_reg[CPLX_W-1:SAMPLE_W];
 
   // Multiply the parts
   reg signed [PROD_W-1:0] prod_ac_reg;
