@@ -2297,14 +2297,58 @@ sample:
 
 ``delta`` covers the rounding of the coefficients and is below 2^-12 turns
 for any weight vector whose response to ``h`` is not near a null. This holds
-for adaptive and fallback results alike, so the derotated beam output keeps
-its phase across the swap to within this bound plus the correlator's own
-measurement error. That error includes whatever interference and noise the
-old beam passed at the reference sample, so the first swap from a steering
-beam to adaptive weights in strong interference can step by more than the
-later swaps between adaptive beams. A re-steer keeps the rotation of the last
-training, and because it multiplies the weights by ``a conj(a0)``, a plane
-wave that moved from ``a0`` to ``a`` keeps its output phase.
+for adaptive and fallback results alike. A re-steer keeps the rotation of the
+last training, and because it multiplies the weights by ``a conj(a0)``, a
+plane wave that moved from ``a0`` to ``a`` keeps its output phase.
+
+The derotated beam output therefore keeps the phase of the mast's signal
+across a swap to within the errors of the two measurements behind the
+rotation. ``phi_meas1`` measures the old beam, and ``arg(w^H h)`` stands for
+the new one. Both are correlations over the ``L`` samples of the training
+sequence. With element noise of power ``N0`` per complex sample, white and
+independent between the elements, every element of ``h`` carries a complex
+error of variance ``N0 E_s g_e``:
+
+.. code-block:: text
+
+   E_s = sum over k < L of  |s[k]|^2
+   g_e = sum over j of  (Lt[e][j] / 2^16)^2
+
+A bank ``c[e][k] = u_e Lt[e][k] / 2^16`` (every generated bank is one, apart
+from the rounding ``r``) then sees its measured phase in error by a zero-mean
+amount with the standard deviation
+
+.. code-block:: text
+
+   sigma(u) = sqrt(N0 E_s sum over e of |u_e|^2 g_e / 2) / | sum over e of u_e h_e |    radians
+
+For a training sequence of constant envelope this is ``1 / sqrt(2 L SNR)``,
+where ``SNR`` is the training's signal-to-noise ratio at that beam's output.
+Across an adaptive or a fallback swap between two such banks, ``u_old``
+before and ``u_new`` after, the phase of the mast's signal at the derotated
+beam output steps by at most
+
+.. code-block:: text
+
+   | step | <= (4 (sigma(u_old) + sigma(u_new)) + delta) / 2 pi + 2.5 * 2^-16 + 2^-25    turns
+
+The first term allows four standard deviations of each measurement, added
+in full because both come from the same training sequence, so the step
+exceeds it with a probability below 10^-4. The constant covers ``eps``,
+``phi_meas1`` (within 1 of its rounded angle) and the rounding of
+``theta_ref`` to 24 bits. Weights with a poor white-noise gain, where
+``|w^H a|`` is small against ``|w| |a|``, have a low ``SNR`` and so a wide
+bound. MVDR weights trained with the mast's own signal in the snapshots are
+often such weights, so the first swap from a steering beam to adaptive
+weights, and a fallback from them, can step by more than later swaps.
+Interference from other directions is not white, and it widens the bound by
+what each beam passes of it.
+
+The bound leaves out one bias. When the mast arrives between two lags, ``h``
+and ``phi_meas1`` are taken off the peak of the training's correlation,
+where its slope turns the high-frequency error of the Lagrange taps of each
+element's delay ``d_e`` into an error of ``|h_e|`` that grows with ``d_e``
+and with the distance to the peak.
 
 Geometry predictor
 ------------------

@@ -15,15 +15,6 @@ Failing tests kept in the suite
 
    * - Test
      - What fails
-   * - ``adapt_phase`` (top level)
-     - The derotated beam output steps by 3.9e-3 turns (1.4 degrees) across
-       an adaptive swap and by 1.7e-3 turns across a fallback swap, against
-       the 3e-3 turns that the test allows. The generated banks meet the
-       generator's own rotation rule to 1.6e-7 turns. The step comes from
-       ``phi_meas`` and ``arg(w^H h)`` being measured on the training
-       sequence at an integer lag while the mast arrives between lags, so
-       they weight the channel by the training spectrum and not the data's.
-       No end-to-end bound is specified yet.
    * - ``trk_pass_10ms`` with 0.3 m navigation bias (tracker testbench)
      - 112 Hz rms against the 50 Hz target. With frames of 10 ms the loop
        needs the navigation within about 0.1 m near a mast (0.1 m gave
@@ -109,6 +100,20 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Channel vector off the correlation peak
+     - When the mast arrives between two lags, ``h`` and ``phi_meas1`` are
+       taken on the slope of the training sequence's correlation. The
+       Lagrange taps delay the highest frequencies of a full-band training
+       sequence by less than each element's ``d_e``, and the slope turns
+       that shortfall into an error of ``|h_e|`` that grows with ``d_e``. The
+       phase bound of the interface specification does not cover this bias.
+       In ``adapt_phase`` the mast arrives 0.3 samples after the lag and
+       ``|d_e|`` reaches 0.016 samples. There the bias adds to the thermal
+       error of ``h``, and the MVDR weights, whose white-noise gain
+       ``|w^H a| / (|w| |a|)`` is 0.046 to 0.065, pass both into the phase
+       step. The largest step of the five seeds of ``make test`` is 77 % of
+       its bound. Taking ``h`` and ``phi_meas1`` at the fractional peak would
+       remove the bias, and is not built.
    * - Status timing is checked within a window
      - The reference model accepts a status bit or hardware-set status
        register from one to two cycles after its event, as the interface

@@ -148,8 +148,15 @@ The adaptive tests (``dv/tests/adapt.list``) drive plane waves and each
 mast's two training sequences per frame from the array channel model, and
 the reference model checks the correlator's results and the generator's
 steering and taps bit for bit, the solver's weights in float64 against
-NumPy's MVDR, and the generated banks against the generator's rules. The
-transmit tests (``dv/tests/tx.list``) check every ``m_elem`` sample bit for
+NumPy's MVDR, and the generated banks against the generator's rules.
+``adapt_phase`` measures the phase of the mast's data at the derotated beam
+output on both sides of an adaptive and a fallback swap. It takes the step
+of the data's own component through the two banks without noise, and the
+step at ``m_beam``, and checks both against the bound of the interface
+specification, computed from the bench's element noise, the training
+sequence, the channel vector and the two banks. The check at ``m_beam``
+adds four standard deviations of its own estimate, taken from the residual
+of its fit. The transmit tests (``dv/tests/tx.list``) check every ``m_elem`` sample bit for
 bit. The navigation tests (``dv/tests/nav.list``) stream records from the
 mast geometry and check the records' rules, the mast table and, in
 automatic mode, roles, sample flow and latency on their own.

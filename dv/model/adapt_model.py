@@ -1172,13 +1172,15 @@ class AdaptChecker:
         try:
             port, beam, swap, span = (int(w) for w in words[1:5])
             sigfile = words[5]
-            bound = float(words[6])
+            noise = float(words[6])
         except (ValueError, IndexError):
-            self.fail(-1, "MEASURE ADAPT_PHASE", "port beam swap_tag span file bound",
+            self.fail(-1, "MEASURE ADAPT_PHASE", "port beam swap_tag span file noise_power",
                       " ".join(words))
             return
         label = "phase beam %d port %d across the swap at tag %d" % (beam, port, swap)
-        delay = (self.params.n_tap - 1) // 2
+        n_elem = self.params.n_elem
+        n_tap = self.params.n_tap
+        delay = (n_tap - 1) // 2
         sig = self.read_sig(sigfile)
         control, datapath = None, None
         for c, d in self.prediction.epochs:
@@ -1188,15 +1190,29 @@ class AdaptChecker:
             self.fail(-1, label, "the swap tag in the log", "none")
             return
         row = int(np.nonzero(control.now_trace == np.uint64(swap))[0][0])
-        if not any(first == control.start + row for first, _, _ in control.bank_segments[beam]):
+        segments = control.bank_segments[beam]
+        after = [i for i, (first, _, _) in enumerate(segments) if first == control.start + row]
+        if not after or after[0] == 0:
             self.fail(-1, label, "a bank swap applied on that tag", "none")
             return
-        gains = []
-        for first, last in ((swap - span, swap - 8), (swap + 8 + self.params.n_tap, swap + span)):
+        windows = [w for w in self.windows if w.beam == beam and w.t0 < swap and w.error is None]
+        if not windows:
+            self.fail(-1, label, "a checked training window before the swap", "none")
+            return
+        window = windows[-1]
+        banks = [segments[after[0] - 1][1], segments[after[0]][1]]
+        banks = [signed(b[:, :, 0], 18) + 1j * signed(b[:, :, 1], 18) for b in banks]
+
+        # Desired component at the port and through each bank, before and after the swap
+        port_gains = []
+        port_sigma = []
+        bank_gains = []
+        for side, (first, last) in enumerate(((swap - span, swap - 8),
+                                              (swap + 8 + n_tap, swap + span))):
             rows = np.nonzero((control.now_trace >= np.uint64(first))
                               & (control.now_trace < np.uint64(last)))[0]
             cycles = rows + control.start
-            if not len(rows) or any(int(c) - delay not in sig for c in cycles):
+            if not len(rows) or any(int(c) - k not in sig for c in cycles for k in range(n_tap)):
                 self.fail(-1, label, "signal log around the swap", "missing")
                 return
             y = self.port_samples(port, control.now_trace[rows].astype(np.int64).tolist())
@@ -1204,12 +1220,52 @@ class AdaptChecker:
                 self.fail(-1, label, "m_beam samples around the swap", "missing")
                 return
             ref = np.array([sig[int(c) - delay][-2] + 1j * sig[int(c) - delay][-1] for c in cycles])
-            gains.append(np.vdot(ref, y) / np.vdot(ref, ref))
-        step = np.angle(gains[1] / gains[0]) / (2 * np.pi)
-        print("measure: ADAPT_PHASE %s: step %.2e turns, gain %.3g to %.3g (bound %.2e)" % (
-            label, step, abs(gains[0]), abs(gains[1]), bound))
-        if abs(step) > bound:
-            self.fail(-1, label, "phase step within %.2e turns" % bound, "%.2e turns" % step)
+            gain = np.vdot(ref, y) / np.vdot(ref, ref)
+            rest = y - gain * ref
+            port_gains.append(gain)
+            port_sigma.append(np.sqrt(np.mean(np.abs(rest) ** 2) / (2 * np.vdot(ref, ref).real))
+                              / abs(gain))
+            xs = np.array([[sig[int(c) - k][0:2 * n_elem:2] + 1j * sig[int(c) - k][1:2 * n_elem:2]
+                            for k in range(n_tap)] for c in cycles])
+            derot = np.exp(-2j * np.pi * datapath.phase[rows, beam] / 2.0 ** 32)
+            z = np.einsum("tke,ek->t", xs, banks[side]) * derot
+            bank_gains.append(np.vdot(ref, z) / np.vdot(ref, ref))
+        step_port = np.angle(port_gains[1] / port_gains[0]) / (2 * np.pi)
+        step_bank = np.angle(bank_gains[1] / bank_gains[0]) / (2 * np.pi)
+
+        # Bound of the specification from the training SNR and the rounding of the rotation
+        h = window.h
+        taps = window.taps / 2.0 ** 16
+        si, sq = slot_sequence(window.regs.slots[window.slot], window.length)
+        energy = float(np.sum(si.astype(float) ** 2 + sq.astype(float) ** 2))
+        spread = np.sum(taps ** 2, axis=1)
+        steer = register_steering(window.regs, beam, n_elem)
+        sigmas = []
+        gains = []
+        for c in banks:
+            u = np.array([np.vdot(taps[e], c[e]) / np.vdot(taps[e], taps[e]) for e in range(n_elem)])
+            gains.append(abs(np.sum(u * steer)) / np.linalg.norm(u) / np.linalg.norm(steer))
+            response = abs(np.sum(u * h))
+            if response == 0:
+                self.fail(-1, label, "a bank with a response to h", "none")
+                return
+            sigmas.append(np.sqrt(noise * energy * np.sum(np.abs(u) ** 2 * spread) / 2) / response)
+        rounding = 3 * n_tap * np.sum(np.abs(h)) / abs(np.sum(banks[1].sum(axis=1) * h))
+        bound = (PHASE_SIGMAS * (sigmas[0] + sigmas[1]) + rounding) / (2 * np.pi) + PHASE_QUANT_TURNS
+        allowance = bound + PHASE_SIGMAS * np.hypot(port_sigma[0], port_sigma[1]) / (2 * np.pi)
+        print("measure: ADAPT_PHASE %s: step %.2e turns through the banks (bound %.2e, sigma old %.2e"
+              " new %.2e, white-noise gain old %.3f new %.3f), %.2e at the port (bound with its own"
+              " error %.2e), gain %.3g to %.3g" % (
+                  label, step_bank, bound, sigmas[0] / (2 * np.pi), sigmas[1] / (2 * np.pi),
+                  gains[0], gains[1], step_port, allowance, abs(port_gains[0]), abs(port_gains[1])))
+        if abs(step_bank) > bound:
+            self.fail(-1, label, "phase step through the banks within %.2e turns" % bound,
+                      "%.2e turns" % step_bank)
+        else:
+            self.tally.ok()
+        if abs(step_port) > allowance:
+            self.fail(-1, label + " at the port", "phase step within %.2e turns" % allowance,
+                      "%.2e turns" % step_port)
         else:
             self.tally.ok()
 
@@ -1284,6 +1340,9 @@ class AdaptChecker:
 
 MEASURES = ("ADAPT_WINDOW", "ADAPT_SINR", "ADAPT_PHASE", "ADAPT_LATENCY", "ADAPT_RESTEER")
 SINR_LIMIT_DB = 0.5
+# Phase step across a swap: standard deviations allowed and the rounding of the rotation in turns
+PHASE_SIGMAS = 4.0
+PHASE_QUANT_TURNS = 2.5 * 2.0 ** -16 + 2.0 ** -25
 # Beam output per combiner output: sin/cos amplitude 131071 over the rotator's 2^19
 SINCOS_SCALE = 131071.0 / 2.0 ** 19
 

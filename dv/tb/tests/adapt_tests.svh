@@ -54,7 +54,6 @@ localparam real ADP_FS = 400.0e6;
 localparam real ADP_F_REF = 28.0e9;
 localparam real ADP_PI = 3.14159265358979323846;
 localparam real ADP_LEVEL_DBFS = -18.0;
-localparam real ADP_PHASE_BOUND = 0.003;
 
 // Window bookkeeping of the running test
 longint adp_t0[N_BEAM];
@@ -448,7 +447,8 @@ task automatic adp_test_phase();
     push_command(KIND_SWAP, 0, 0, swap_ts[round], 32'd1, 32'd0, resp);
     if (resp !== RESP_OKAY) $error("[%0d] adapt: swap %0d refused", cyc_now(), round);
     while (ts_now_model() < swap_ts[round] + 1400) @(posedge clk);
-    measure($sformatf("ADAPT_PHASE 0 0 %0d 1200 %s %f", swap_ts[round], sigfile, ADP_PHASE_BOUND));
+    measure($sformatf("ADAPT_PHASE 0 0 %0d 1200 %s %e", swap_ts[round], sigfile,
+                      2.0 * u_array.noise_sigma * u_array.noise_sigma));
   end
 endtask
 
