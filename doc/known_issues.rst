@@ -217,8 +217,7 @@ Weaknesses
        entries of the largest build (``N_ELEM=32``, ``N_BEAM=4``,
        ``N_TAP=5``) were not run because its bench was still compiling at
        the end of the run. Verilator draws other random values than the simulator for the same seed, so its runs
-       are further scenarios and not repeats (``adapt_phase``, a known failure
-       in the simulator, passes there).
+       are further scenarios and not repeats.
 
        Two faults of Verilator 5.052 are known, each with a reduced case.
        The first reads a signal declared inside a generate block from the
