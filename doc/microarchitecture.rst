@@ -611,10 +611,13 @@ Training correlator
   their sum and the accumulate each have a stage, and the accumulator adds
   its low and high halves in consecutive cycles. A sum is complete three
   cycles after the last sample that a single-stage MAC would have taken.
-- The channel vector multiplies each correlation by its tap in two halves.
+- The channel vector multiplies each correlation by its tap in two halves,
+  and each of the four products of a tap takes its own copy of the tap.
   The halves are joined in two parts, and the carry between the parts goes
   into the following sum of two taps, so no carry-propagate add of the join
-  spans more than half a product.
+  spans more than half a product. The beam side sums the powers of its lags
+  in two halves in the same way, and the last carry of the low half joins
+  the sum ahead of the multiply by ``PEAK_THRESH``.
 - Before its angle is measured, the vector of the peak lag is shifted left
   until one of its parts fills 18 bits, so the phase of a small correlation
   keeps the specified accuracy.

@@ -31,6 +31,8 @@ module lsbf_corr_beam (
   localparam SUM_W = POWER_W + LAG_W;
   localparam TH_W = `LSBF_PEAK_TH_W;
   localparam CMP_W = SUM_W + TH_W;
+  localparam SUM_LO_W = SUM_W / 2;
+  localparam SUM_HI_W = SUM_W - SUM_LO_W;
   localparam SCALE_W = 6;
   localparam PHI_W = `LSBF_PHI_W;
   localparam XY_W = 24;
@@ -183,13 +185,18 @@ module lsbf_corr_beam (
   // A later lag replaces the peak only when strictly larger, so a tie goes to
   // the lowest lag.
   reg [POWER_W-1:0] max_reg;
-  reg [SUM_W-1:0] sum_reg;
+  reg [SUM_LO_W-1:0] sum_lo_reg;
+  reg [SUM_HI_W-1:0] sum_hi_reg;
+  reg sum_carry_reg;
   reg [LAG_W-1:0] peak_reg;
   reg signed [PART_W-1:0] peak_a_reg;
   reg signed [PART_W-1:0] peak_b_reg;
   reg signed [PART_W-1:0] select_a_reg;
   reg signed [PART_W-1:0] select_b_reg;
   reg scan_done_reg;
+
+  // Sum the powers in two halves, the carry of the low half one lag later
+  wire [SUM_W-1:0] power_wide = {{LAG_W{1'b0}}, power_reg};
 
   always @(posedge clk) begin
     if (valid3_reg) begin
@@ -199,8 +206,14 @@ module lsbf_corr_beam (
         peak_a_reg <= part_a3_reg;
         peak_b_reg <= part_b3_reg;
       end
-      if (index3_reg == {LAG_W{1'b0}}) sum_reg <= {{LAG_W{1'b0}}, power_reg};
-      else sum_reg <= sum_reg + {{LAG_W{1'b0}}, power_reg};
+      if (index3_reg == {LAG_W{1'b0}}) begin
+        {sum_carry_reg, sum_lo_reg} <= {1'b0, power_wide[SUM_LO_W-1:0]};
+        sum_hi_reg <= power_wide[SUM_W-1:SUM_LO_W];
+      end else begin
+        {sum_carry_reg, sum_lo_reg} <= {1'b0, sum_lo_reg} + {1'b0, power_wide[SUM_LO_W-1:0]};
+        sum_hi_reg <= sum_hi_reg + power_wide[SUM_W-1:SUM_LO_W] +
+            {{(SUM_HI_W - 1) {1'b0}}, sum_carry_reg};
+      end
       if (index3_reg == select_lag) begin
         select_a_reg <= part_a3_reg;
         select_b_reg <= part_b3_reg;
@@ -224,6 +237,8 @@ module lsbf_corr_beam (
   end
 
   // Weigh the sum by the threshold and pick the vector to measure
+  // The last carry of the low half joins the sum here.
+  wire [SUM_W-1:0] sum_total = {sum_hi_reg + {{(SUM_HI_W - 1) {1'b0}}, sum_carry_reg}, sum_lo_reg};
   reg [CMP_W-1:0] thresh_sum_reg;
   reg signed [XY_W-1:0] vector_x_reg;
   reg signed [XY_W-1:0] vector_y_reg;
@@ -251,7 +266,7 @@ module lsbf_corr_beam (
 
   always @(posedge clk) begin
     if (scan_done_reg) begin
-      thresh_sum_reg <= sum_reg * peak_thresh_reg;
+      thresh_sum_reg <= sum_total * peak_thresh_reg;
       vector_x_reg <= {{(XY_W - PART_W - XY_SHIFT) {full_a[PART_W-1]}}, full_a, {XY_SHIFT{1'b0}}};
       vector_y_reg <= {{(XY_W - PART_W - XY_SHIFT) {full_b[PART_W-1]}}, full_b, {XY_SHIFT{1'b0}}};
       vector_zero_reg <= vector_a == {PART_W{1'b0}} && vector_b == {PART_W{1'b0}};

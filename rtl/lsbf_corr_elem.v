@@ -122,16 +122,24 @@ module lsbf_corr_elem #(
   end
 
   // Pick its correlations and taps
+  // Each of the four products of a tap gets its own copy of the tap, so no
+  // register drives the recoding of more than one multiplier.
   reg [ACC_W*N_TAP-1:0] pick_i_reg;
   reg [ACC_W*N_TAP-1:0] pick_q_reg;
-  reg [TAP_W*N_TAP-1:0] pick_taps_reg;
+  (* keep *) reg [TAP_W*N_TAP-1:0] pick_taps_hi_i_reg;
+  (* keep *) reg [TAP_W*N_TAP-1:0] pick_taps_hi_q_reg;
+  (* keep *) reg [TAP_W*N_TAP-1:0] pick_taps_lo_i_reg;
+  (* keep *) reg [TAP_W*N_TAP-1:0] pick_taps_lo_q_reg;
 
   always @(posedge clk) begin
     for (k = 0; k < N_ELEM; k = k + 1) begin
       if ({27'd0, issue_elem_reg} == k) begin
-        pick_i_reg    <= acc_i_flat[k*N_TAP*ACC_W+:N_TAP*ACC_W];
-        pick_q_reg    <= acc_q_flat[k*N_TAP*ACC_W+:N_TAP*ACC_W];
-        pick_taps_reg <= taps[k*N_TAP*TAP_W+:N_TAP*TAP_W];
+        pick_i_reg         <= acc_i_flat[k*N_TAP*ACC_W+:N_TAP*ACC_W];
+        pick_q_reg         <= acc_q_flat[k*N_TAP*ACC_W+:N_TAP*ACC_W];
+        pick_taps_hi_i_reg <= taps[k*N_TAP*TAP_W+:N_TAP*TAP_W];
+        pick_taps_hi_q_reg <= taps[k*N_TAP*TAP_W+:N_TAP*TAP_W];
+        pick_taps_lo_i_reg <= taps[k*N_TAP*TAP_W+:N_TAP*TAP_W];
+        pick_taps_lo_q_reg <= taps[k*N_TAP*TAP_W+:N_TAP*TAP_W];
       end
     end
   end
@@ -139,7 +147,6 @@ module lsbf_corr_elem #(
   // Multiply the correlations by the taps in two halves
   wire [ACC_W*N_TAP-1:0] pick_i = pick_i_reg;
   wire [ACC_W*N_TAP-1:0] pick_q = pick_q_reg;
-  wire [TAP_W*N_TAP-1:0] pick_taps = pick_taps_reg;
   wire [  V_W*N_TAP-1:0] term_i_flat;
   wire [  V_W*N_TAP-1:0] term_q_flat;
   wire [  V_W*N_TAP-1:0] carry_i_flat;
@@ -147,7 +154,10 @@ module lsbf_corr_elem #(
 
   generate
     for (j = 0; j < N_TAP; j = j + 1) begin : g_tap
-      wire signed [TAP_W-1:0] tap = pick_taps[j*TAP_W+:TAP_W];
+      wire signed [TAP_W-1:0] tap_hi_i = pick_taps_hi_i_reg[j*TAP_W+:TAP_W];
+      wire signed [TAP_W-1:0] tap_hi_q = pick_taps_hi_q_reg[j*TAP_W+:TAP_W];
+      wire signed [TAP_W-1:0] tap_lo_i = pick_taps_lo_i_reg[j*TAP_W+:TAP_W];
+      wire signed [TAP_W-1:0] tap_lo_q = pick_taps_lo_q_reg[j*TAP_W+:TAP_W];
       wire signed [HI_W-1:0] high_i = pick_i[j*ACC_W+LO_W+:HI_W];
       wire signed [HI_W-1:0] high_q = pick_q[j*ACC_W+LO_W+:HI_W];
       wire signed [LO_W:0] low_i = {1'b0, pick_i[j*ACC_W+:LO_W]};
@@ -162,10 +172,10 @@ module lsbf_corr_elem #(
       reg carry_q_reg;
 
       always @(posedge clk) begin
-        high_i_reg <= high_i * tap;
-        high_q_reg <= high_q * tap;
-        low_i_reg  <= low_i * tap;
-        low_q_reg  <= low_q * tap;
+        high_i_reg <= high_i * tap_hi_i;
+        high_q_reg <= high_q * tap_hi_q;
+        low_i_reg  <= low_i * tap_lo_i;
+        low_q_reg  <= low_q * tap_lo_q;
       end
 
       // Join the halves in two parts
