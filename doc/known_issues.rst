@@ -188,6 +188,12 @@ Weaknesses
        not apply to a shadow that a run holds. A control-plane reset still
        stops a run and leaves part of its coefficients in the free shadow,
        so software must write the whole shadow before marking it ready.
+   * - Read-back of a rewritten generated bank
+     - Once the generator has written a bank, the reference model learns
+       that bank's coefficients and shifts from read-back for the rest of the
+       epoch, also after software has rewritten it as a shadow. Such reads
+       are then taken as given instead of checked against the writes, and
+       only the ``m_beam`` and ``m_elem`` samples after a swap check them.
    * - Solver inputs
      - A ``res_valid`` for a beam still being solved is ignored, and only a
        checker reports it. Unknown inputs (for example an unwritten training
