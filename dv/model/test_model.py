@@ -832,7 +832,7 @@ def test_round_trip_through_checker():
 
 
 def test_checker_speed():
-    import time
+    import resource
     params = m.Params()
     cycles = 40000
     rng = np.random.default_rng(5)
@@ -844,10 +844,12 @@ def test_checker_speed():
     log = run(stim)
     with tempfile.TemporaryDirectory() as folder:
         m.write_log(folder, log)
-        started = time.time()
+        # Time the checker's own CPU seconds, because wall-clock time depends on the machine's load
+        before = resource.getrusage(resource.RUSAGE_CHILDREN)
         code, text = run_check(folder)
-        spent = time.time() - started
-    print("checker on %d cycles x 16 elements: %.1f s" % (cycles, spent))
+        after = resource.getrusage(resource.RUSAGE_CHILDREN)
+        spent = (after.ru_utime + after.ru_stime) - (before.ru_utime + before.ru_stime)
+    print("checker on %d cycles x 16 elements: %.1f s of CPU time" % (cycles, spent))
     assert code == 0, text
     assert spent < 60
 
