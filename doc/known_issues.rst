@@ -16,9 +16,17 @@ Failing tests kept in the suite
    * - Test
      - What fails
    * - ``trk_pass_10ms`` with 0.3 m navigation bias (tracker testbench)
-     - 112 Hz rms against the 50 Hz target. With frames of 10 ms the loop
-       needs the navigation within about 0.1 m near a mast (0.1 m gave
-       30 Hz rms). At 1 ms frames the same bias gives 1.6 Hz rms.
+     - 112 Hz rms over the testbench's 1.2 s window against the 50 Hz
+       target (``make units``). The loop's analysis in the interface
+       specification (Doppler tracker, Limits) accounts for it. With 10 ms
+       frames the loop's phase error near the mast would reach 24 turns per
+       metre of position error, so beyond about 2 cm it slips cycles and
+       leaves the whole prediction error, 1,816 Hz per metre at closest
+       approach and about 410 Hz rms per metre over 1.2 s (120 Hz for
+       0.3 m). The target over that window needs 0.12 m (0.1 m gave 30 Hz
+       rms), and at closest approach 2 cm. At 1 ms frames the same bias
+       gives 1.6 Hz rms. The loop as specified cannot meet the target with
+       this bias and frame length, so the case stays a known failure.
    * - ``low_load`` at ``N_ELEM`` 32 (solver testbench)
      - At ``LOAD`` of 2^-12 with three 31 dB interferers the weight error
        reaches 2^-9.7 against the 2^-10 bound. The specification states
@@ -111,14 +119,24 @@ Weaknesses
        ``|d_e|`` reaches 0.016 samples. There the bias adds to the thermal
        error of ``h``, and the MVDR weights, whose white-noise gain
        ``|w^H a| / (|w| |a|)`` is 0.046 to 0.065, pass both into the phase
-       step. The largest step of the five seeds of ``make test`` is 77 % of
-       its bound. Taking ``h`` and ``phi_meas1`` at the fractional peak would
-       remove the bias, and is not built.
-   * - Status timing is checked within a window
-     - The reference model accepts a status bit or hardware-set status
-       register from one to two cycles after its event, as the interface
-       specification allows, so ``irq`` edges inside that window are not
-       checked exactly.
+       step. The largest step of the five seeds is 77 % of its bound in the
+       simulator (``make test``) and 94 % in Verilator, where the same seeds
+       draw other scenarios. Taking ``h`` and ``phi_meas1`` at the fractional
+       peak would remove the bias, and is not built.
+   * - Status timing left open
+     - The reference model checks every ``INT_STAT`` bit it predicts, ``irq``
+       and the status registers (``SEQ_STATUS``, ``LATE_TS``, ``LATE_CMD``,
+       ``LAST_INS_NOW``, ``LAST_INS_T``, ``CANCEL_CNT``,
+       ``NAV_STATUS.REJECT_CNT``, ``STALE`` and ``ALARM``) in the exact
+       cycle that the interface specification gives. Three cases stay open.
+       A receive saturation of a sample that a receive reset meets in
+       flight, or whose static settings change in flight, may or may not
+       set ``RX_SAT``. ``FRAME_NEXT`` has no specified cycle, so it is
+       accepted in the cycle after a boundary or the one after that. The
+       bits of the adaptive loop (``TRAIN_SKIP``, ``SLOT_CONFLICT``,
+       ``WEAK_TRAIN``, ``FALLBACK`` and ``WEIGHTS_READY``, once a training
+       window or re-steer has been requested) and of the handover scheduler
+       in automatic mode are not predicted.
    * - Counters near resets and setting changes
      - Counter reads whose value depends on where in the pipeline a sample
        is counted, near a receive reset or a counter clear, are not checked.
@@ -142,16 +160,26 @@ Weaknesses
      - ``DC``, ``GAIN``, ``SKEW``, ``ELEM_EN``, ``TX_CAL`` and ``TX_CONJ``
        are checked only when they are changed while their path is idle.
    * - Automatic mode at the top level
-     - From the ``HO_CTRL.INIT`` write on, the reference model does not
-       predict beam and element data, beam-state reads or ``irq``, because
-       the scheduler's and tracker's commands are not visible at the ports.
-       The navigation tests check roles, ``m_beam_tid``, one sample per
-       valid tag and constant latency on their own. The handover with a
-       bank swap on one sample is checked through shadow-state reads and the
-       ``m_beam_tid`` switch, not bit for bit. ``nav_mast_pass_long`` logs
-       element samples, beam outputs and transmit samples only up to
-       ``INIT``, so its check after ``INIT`` covers the register responses,
-       the navigation records and the residual frequency alone.
+     - The model takes the scheduler's decisions as given. Whether a
+       window, a swap, a handover or a deferral is due, and when, is checked
+       by the navigation tests on their own. The model checks each command's
+       form and timestamp and predicts every sample and register it changes.
+       The tracker and generator checks are fed with the predictions, the
+       correlator's measurements, the solver's weights and the direction
+       taken from the tracker's and generator's inputs, whose own float64
+       checks run in the unit testbenches only. The mast in ``m_beam_tid``
+       is taken from ``beam_mast``. The interrupt bits of the scheduler and
+       the adaptive loop stay open from ``INIT`` on. A control-plane reset in
+       automatic mode and a generator run stopped by software are not
+       followed by the bank check. Every training result of the navigation
+       tests, ``nav_mast_pass_long`` included, is a fallback, so the banks
+       checked in automatic mode hold steering weights and their re-steers,
+       and no adaptive weights.
+   * - Long logs
+     - A log longer than one window (262,144 cycles) is checked window by
+       window, which runs no ``MEASURE`` line other than ``RESID_FREQ``.
+       ``nav_mast_pass_long`` has no modem traffic, so its check covers
+       ``s_tx_tready`` but no ``m_elem`` sample.
    * - Geometry outputs
      - Angle, range, Doppler and rate are checked against float64 in the
        geometry testbench only. No port shows them, so the top level checks
@@ -161,9 +189,17 @@ Weaknesses
        position and the train must run forward. The table has no reset, so
        every entry a beam or the index can name must be written first. The
        same holds for training slots.
-   * - Generator run stopped by software
-     - Marking a shadow ready in ``SHADOW_CTRL`` while the generator writes
-       it stops the run and leaves mixed coefficients in that shadow.
+   * - Generator run stopped by a control-plane reset
+     - Software can no longer stop a run, because ``SHADOW_CTRL.READY`` does
+       not apply to a shadow that a run holds. A control-plane reset still
+       stops a run and leaves part of its coefficients in the free shadow,
+       so software must write the whole shadow before marking it ready.
+   * - Read-back of a rewritten generated bank
+     - Once the generator has written a bank, the reference model learns
+       that bank's coefficients and shifts from read-back for the rest of the
+       epoch, also after software has rewritten it as a shadow. Such reads
+       are then taken as given instead of checked against the writes, and
+       only the ``m_beam`` and ``m_elem`` samples after a swap check them.
    * - Solver inputs
      - A ``res_valid`` for a beam still being solved is ignored, and only a
        checker reports it. Unknown inputs (for example an unwritten training
@@ -204,10 +240,12 @@ Weaknesses
        cannot change a value, but a complete equivalence proof of the whole
        solve module did not finish.
    * - Transmit bank-select checks
-     - In a copy of the RTL where every beam's transmit coefficient select,
-       or its transmit gain select, is taken from beam 0, no checker
-       assertion fires in ``tx_random`` or ``tx_timed``. Whether the
-       model comparison of those tests fails on it was not recorded.
+     - ``tx_random`` and ``tx_timed`` swap every beam on one sample, so no
+       check of theirs can tell a beam's transmit coefficient or gain
+       select from beam 0's, and no checker assertion covers them.
+       ``tx_beam_selects`` swaps only some beams, each on its own sample,
+       and is the catching test of the two deliberate faults that take
+       every beam's select from beam 0.
    * - Verilator
      - ``make vl-all`` builds one Verilator bench per parameter set of the
        test lists (15 benches, each holding the tests of every area), runs
