@@ -88,6 +88,16 @@ def first_operator(text):
     return None
 
 
+CONTROL_OPERATORS = {"&&", "||", "==", "!=", " >= ", " > ", " < ", "1'b1", "1'b0", "(!", "~"}
+
+
+def operator_kind(item):
+    name, number = item.split(":")
+    with open(os.path.join(ROOT, "rtl", name)) as handle:
+        code = handle.readlines()[int(number) - 1].split("//", 1)[0]
+    return "control" if first_operator(code)[0] in CONTROL_OPERATORS else "data"
+
+
 def candidates(files):
     rows = []
     for name in files:
@@ -135,19 +145,25 @@ def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = len(rows) + 1
-    if args.unit:
+    if args.files:
+        groups = [(kind, [name], 1) for name in args.files for kind in ("control", "data")]
+    elif args.unit:
         control_files, data_files = UNITS[args.unit]
         groups = (("control", control_files, 1), ("data", data_files, 1))
     else:
         groups = (("control", CONTROL_FILES, args.per_kind), ("data", DATA_FILES, args.per_kind))
     for kind, files, count in groups:
         pool = [item for item in candidates(files) if tuple(item.split(":")) not in taken]
+        # Split a changed file's lines by their first operator: conditions and flags, or values
+        if args.files:
+            pool = [item for item in pool if operator_kind(item) == kind] or pool
         for item in shuf(pool, count):
             name, number = item.split(":")
             with open(os.path.join(ROOT, "rtl", name)) as handle:
                 text = handle.readlines()[int(number) - 1].rstrip("\n")
             old, new = first_operator(text.split("//", 1)[0])
-            rows.append({"id": f"m{next_id:02d}", "file": name, "line": number, "kind": kind,
+            rows.append({"id": f"m{next_id:02d}", "file": name, "line": number,
+                         "kind": operator_kind(item) if args.files else kind,
                          "old": text.strip(), "new": text.replace(old, new, 1).strip(),
                          "test": "-", "result": "not run"})
             taken.add((name, number))
@@ -431,6 +447,8 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--per-kind", type=int, default=15)
     draw_parser.add_argument("--unit", choices=sorted(UNITS), help="draw one control and one data fault")
+    draw_parser.add_argument("--files", nargs="*", default=[],
+                             help="draw a control and a data fault in each file named")
     apply_parser = sub.add_parser("apply")
     apply_parser.add_argument("row")
     apply_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
