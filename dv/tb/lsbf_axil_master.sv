@@ -104,11 +104,8 @@ module lsbf_axil_master (
       @(posedge clk);
       waited++;
 
-      // Drop everything on reset
+      // Give up on reset, the engine drops the handshakes
       if (!rst_n) begin
-        m_axil_awvalid <= 1'b0;
-        m_axil_wvalid  <= 1'b0;
-        m_axil_bready  <= 1'b0;
         $display("[%0d] axil: write %04h aborted by rst_n", cyc, addr);
         break;
       end
@@ -146,7 +143,6 @@ module lsbf_axil_master (
         end
         if (m_axil_bready) begin
           resp = m_axil_bresp;
-          m_axil_bready <= 1'b0;
           break;
         end
         if (ready_delay > 0) ready_delay--;
@@ -159,9 +155,6 @@ module lsbf_axil_master (
       if (waited > timeout_cycles) begin
         $error("[%0d] axil: write %04h got no response in %0d cycles", cyc, addr, timeout_cycles);
         timeouts++;
-        m_axil_awvalid <= 1'b0;
-        m_axil_wvalid  <= 1'b0;
-        m_axil_bready  <= 1'b0;
         break;
       end
     end
@@ -197,10 +190,8 @@ module lsbf_axil_master (
       @(posedge clk);
       waited++;
 
-      // Drop everything on reset
+      // Give up on reset, the engine drops the handshakes
       if (!rst_n) begin
-        m_axil_arvalid <= 1'b0;
-        m_axil_rready  <= 1'b0;
         $display("[%0d] axil: read %04h aborted by rst_n", cyc, addr);
         break;
       end
@@ -224,7 +215,6 @@ module lsbf_axil_master (
         if (m_axil_rready) begin
           data = m_axil_rdata;
           resp = m_axil_rresp;
-          m_axil_rready <= 1'b0;
           break;
         end
         if (ready_delay > 0) ready_delay--;
@@ -237,8 +227,6 @@ module lsbf_axil_master (
       if (waited > timeout_cycles) begin
         $error("[%0d] axil: read %04h got no response in %0d cycles", cyc, addr, timeout_cycles);
         timeouts++;
-        m_axil_arvalid <= 1'b0;
-        m_axil_rready  <= 1'b0;
         break;
       end
     end
@@ -247,9 +235,21 @@ module lsbf_axil_master (
   endtask
 
   // Engines
+  //
+  // A transfer leaves its handshakes as they are, and the idle engine clears them at the next
+  // falling edge. A back-to-back request then makes the only nonblocking assignment to them in
+  // its time step, which Verilator 5.052 needs: it lets an earlier one of a resumed process win.
+  // The slave sees the same values at every rising edge as with a clear at the last handshake.
   initial begin
     forever begin
-      wait (write_pending);
+      while (!write_pending) begin
+        @(negedge clk or posedge write_pending);
+        if (!write_pending) begin
+          if (m_axil_awvalid) m_axil_awvalid <= 1'b0;
+          if (m_axil_wvalid) m_axil_wvalid <= 1'b0;
+          if (m_axil_bready) m_axil_bready <= 1'b0;
+        end
+      end
       run_write(write_addr, write_data, write_strb, write_resp, write_cyc);
       write_pending = 0;
     end
@@ -257,7 +257,13 @@ module lsbf_axil_master (
 
   initial begin
     forever begin
-      wait (read_pending);
+      while (!read_pending) begin
+        @(negedge clk or posedge read_pending);
+        if (!read_pending) begin
+          if (m_axil_arvalid) m_axil_arvalid <= 1'b0;
+          if (m_axil_rready) m_axil_rready <= 1'b0;
+        end
+      end
       run_read(read_addr, read_data, read_resp, read_cyc);
       read_pending = 0;
     end
