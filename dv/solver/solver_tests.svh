@@ -76,8 +76,8 @@ task automatic make_beam(input int b, input int interferers, input real inr_db, 
     peak = 0.0;
     for (int n = 0; n < N_SNAP; n++) begin
       for (int e = 0; e < N_ELEM; e++) begin
-        if ($abs(re[n][e]) > peak) peak = $abs(re[n][e]);
-        if ($abs(im[n][e]) > peak) peak = $abs(im[n][e]);
+        if (re[n][e] > peak || -re[n][e] > peak) peak = (re[n][e] < 0.0) ? -re[n][e] : re[n][e];
+        if (im[n][e] > peak || -im[n][e] > peak) peak = (im[n][e] < 0.0) ? -im[n][e] : im[n][e];
       end
     end
     if (peak > 30000.0) begin
