@@ -108,5 +108,5 @@ formal:
 clean:
 	rm -rf $(BUILD)
 
-# Verilator benches and coverage, outside CI
+# Verilator benches, coverage and the reduced Verilator faults
 include dv/vl/verilator.mk

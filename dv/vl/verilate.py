@@ -16,7 +16,7 @@ from run_tests import config_name, read_lists  # noqa: E402
 
 # Every bench holds the tests of every area. The runner looks a bench up by area and
 # parameter set, so each area's folder links to the shared bench.
-SOURCE_DIRS = ["rtl", "dv/tb", "dv/sva", "dv/macros"]
+SOURCE_DIRS = ["rtl", "dv/tb", "dv/sva", "dv/macros", "dv/cov", "dv/ho", "dv/trk", "dv/gen", "dv/solver"]
 SOURCE_FILES = ["dv/sim.f", "dv/tb.f", "dv/sva.f", "dv/vl/coverage.vlt"]
 SHARED = "all"
 
@@ -29,8 +29,18 @@ FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TICKCOUNT",
     "--output-split", "5000", "--output-split-cfuncs", "2000",
-    "--top-module", "tb_lsbf", "-o", "Vtb",
+    "-o", "Vtb",
 ]
+
+# Cover points of the whole block, bound only into the Verilator benches
+COVER_FILES = ["dv/cov/lsbf_cover.sv", "dv/cov/lsbf_cover_handover.sv", "dv/cov/lsbf_cover_solver.sv"]
+TOP_FILES = ["-f", "dv/sim.f", "-f", "dv/tb.f"] + COVER_FILES
+
+
+def top_spec(overrides):
+    """Build of the top-level testbench at one parameter set."""
+    return {"name": config_name(list(overrides)), "top": "tb_lsbf", "files": TOP_FILES,
+            "params": list(overrides)}
 
 
 def newest_source():
@@ -44,6 +54,34 @@ def newest_source():
     return newest
 
 
+def list_paths(path):
+    """Source files and include folders that a file list names, through nested lists."""
+    paths = []
+    with open(os.path.join(ROOT, path)) as handle:
+        for line in handle:
+            line = line.strip()
+            if line.startswith("-f "):
+                paths += list_paths(line[3:].strip())
+            elif line.startswith("+incdir+"):
+                paths += glob.glob(os.path.join(ROOT, line[len("+incdir+"):], "**", "*.*h"), recursive=True)
+            elif line:
+                paths.append(os.path.join(ROOT, line))
+    return paths + [os.path.join(ROOT, path)]
+
+
+def newest_of(spec):
+    """Time of the newest source a build reads."""
+    paths = [os.path.join(ROOT, "dv/vl/coverage.vlt")]
+    files = list(spec["files"])
+    while files:
+        item = files.pop(0)
+        if item == "-f":
+            paths += list_paths(files.pop(0))
+        else:
+            paths.append(os.path.join(ROOT, item))
+    return max(os.path.getmtime(path) for path in paths if os.path.isfile(path))
+
+
 def memory_available_kb():
     with open("/proc/meminfo") as handle:
         for line in handle:
@@ -52,12 +90,13 @@ def memory_available_kb():
     return 0
 
 
-def command_of(overrides, folder, jobs, opt):
-    command = ["verilator"] + FLAGS + ["--Mdir", folder, "--build-jobs", str(jobs), "-j", str(jobs),
+def command_of(spec, folder, jobs, opt):
+    command = ["verilator"] + FLAGS + ["--top-module", spec["top"], "--Mdir", folder,
+                                       "--build-jobs", str(jobs), "-j", str(jobs),
                                        "-MAKEFLAGS", f"OPT_FAST={opt} OPT_SLOW=-O0 OPT_GLOBAL={opt}"]
-    for item in overrides:
+    for item in spec["params"]:
         command.append(f"-G{item}")
-    return command + ["dv/vl/coverage.vlt", "-f", "dv/sim.f", "-f", "dv/tb.f"]
+    return command + ["dv/vl/coverage.vlt"] + spec["files"]
 
 
 def parameter_sets(lists):
@@ -91,10 +130,11 @@ def link_areas(build, overrides, areas):
         os.symlink(os.path.join("..", SHARED, name), link)
 
 
-def build_one(number, count, overrides, args, newest, lock, failed):
-    name = config_name(list(overrides))
-    folder = os.path.join(args.build, SHARED, name)
+def build_one(number, count, spec, args, newest, lock, failed, folder=None):
+    name = spec["name"]
+    folder = folder or os.path.join(args.build, SHARED, name)
     binary = os.path.join(folder, "Vtb")
+    newest = newest_of(spec)
     if os.path.isfile(binary) and os.path.getmtime(binary) > newest:
         print(f"verilate: [{number}/{count}] {name} up to date", flush=True)
         return
@@ -111,7 +151,7 @@ def build_one(number, count, overrides, args, newest, lock, failed):
         os.remove(binary)
     start = time.time()
     with open(os.path.join(folder, "build.log"), "w") as log:
-        process = subprocess.Popen(command_of(overrides, folder, args.jobs // args.parallel, args.opt),
+        process = subprocess.Popen(command_of(spec, folder, max(1, args.jobs // args.parallel), args.opt),
                                    cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
         _, status, usage = os.wait4(process.pid, 0)
         process.returncode = os.waitstatus_to_exitcode(status)
@@ -122,9 +162,9 @@ def build_one(number, count, overrides, args, newest, lock, failed):
         if state == "FAILED":
             failed.append(name)
         print(f"verilate: [{number}/{count}] {name} {state} in {seconds:.0f} s, "
-              f"{cpu:.0f} s of CPU", flush=True)
+              f"{cpu:.0f} s of CPU, {usage.ru_maxrss / 1024:.0f} MB at most", flush=True)
         with open(os.path.join(args.build, "build_times.txt"), "a") as times:
-            times.write(f"{name} {state} {seconds:.0f} {cpu:.0f}\n")
+            times.write(f"{name} {state} {seconds:.0f} {cpu:.0f} {usage.ru_maxrss // 1024}\n")
 
 
 def main():
@@ -132,9 +172,7 @@ def main():
     parser.add_argument("--build", default="build/vl")
     parser.add_argument("--jobs", type=int, default=4, help="cores for all builds together")
     parser.add_argument("--parallel", type=int, default=2, help="builds at once")
-    # Compile unoptimized, because gcc spends most of the build on the design's large
-    # evaluation functions
-    parser.add_argument("--opt", default="-O0")
+    parser.add_argument("--opt", default="-O2", help="optimization of the evaluation code")
     parser.add_argument("--lists", default=os.path.join(ROOT, "dv/tests/*.list"))
     parser.add_argument("--only", action="append", help="build only these parameter sets")
     args = parser.parse_args()
@@ -161,7 +199,7 @@ def main():
                 if not pending:
                     return
                 number, (overrides, areas) = pending.pop(0)
-            build_one(number, len(builds), overrides, args, newest, lock, failed)
+            build_one(number, len(builds), top_spec(overrides), args, newest, lock, failed)
             link_areas(args.build, overrides, sorted(areas))
 
     start = time.time()

@@ -3,10 +3,16 @@
 VL_BUILD ?= $(BUILD)/vl
 VL_JOBS ?= 4
 VL_PARALLEL ?= 2
-VL_OPT ?= -O0
+VL_OPT ?= -O2
 VL_RINIT = +verilator+rand+reset+2
 
-.PHONY: verilate vl-test vl-coverage vl-all vl-past-repro vl-nba-repro
+.PHONY: coverage verilate vl-test vl-coverage vl-all vl-past-repro vl-nba-repro
+
+# Line and branch coverage of the RTL and the cover points, on the tests of dv/vl/coverage.list.
+# Fails below 90% of the lines or branches, on a cover point not hit, a failed build or test.
+coverage:
+	mkdir -p $(BUILD); set -o pipefail; $(PYTHON) dv/vl/coverage_run.py --build $(BUILD)/coverage --jobs $(JOBS) \
+	  --build-jobs $(JOBS) --parallel $(VL_PARALLEL) --opt=$(VL_OPT) | tee $(BUILD)/coverage.log
 
 # Build one bench per parameter set of the lists, each holding every test
 verilate:
@@ -34,7 +40,7 @@ vl-past-repro:
 	  --Mdir $(VL_BUILD)/past_generate dv/vl/past_generate.sv
 	$(VL_BUILD)/past_generate/Vpast_generate +verilator+error+limit+100
 
-# Reduced case of the nonblocking assignment order fault behind the slower register access
+# Reduced case of the nonblocking assignment order fault that the register master works around
 vl-nba-repro:
 	mkdir -p $(VL_BUILD)
 	verilator --binary --timing --assert -Wno-fatal -j $(VL_JOBS) --top-module nba_resume \
