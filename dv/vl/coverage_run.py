@@ -138,8 +138,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="simulations at once")
     parser.add_argument("--build-jobs", type=int, default=os.cpu_count(), help="cores for the builds")
     parser.add_argument("--parallel", type=int, default=2, help="builds at once")
-    parser.add_argument("--opt", default="-O2", help="optimization of the evaluation code")
+    parser.add_argument("--opt", default="-O1", help="optimization of the evaluation code")
     parser.add_argument("--target", type=float, default=TARGET)
+    parser.add_argument("--build-only", action="store_true", help="stop after the builds")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     sim_jobs = args.jobs
@@ -170,8 +171,8 @@ def main():
     print(f"coverage: builds done in {time.time() - build_start:.0f} s", flush=True)
     for name in failed:
         print(f"coverage: FAILED build {name}, see {os.path.join(args.build, 'bench', name, 'build.log')}")
-    if failed:
-        return 1
+    if failed or args.build_only:
+        return 1 if failed else 0
 
     # Top-level benches are found by area and parameter set
     for overrides in top_sets:

@@ -93,7 +93,8 @@ def memory_available_kb():
 def command_of(spec, folder, jobs, opt):
     command = ["verilator"] + FLAGS + ["--top-module", spec["top"], "--Mdir", folder,
                                        "--build-jobs", str(jobs), "-j", str(jobs),
-                                       "-MAKEFLAGS", f"OPT_FAST={opt} OPT_SLOW=-O0 OPT_GLOBAL={opt}"]
+                                       "-MAKEFLAGS", f"OPT_FAST={opt} OPT_SLOW=-O0 OPT_GLOBAL={opt} "
+                                       f"-f {os.path.join(ROOT, 'dv/vl/large_files.mk')}"]
     for item in spec["params"]:
         command.append(f"-G{item}")
     return command + ["dv/vl/coverage.vlt"] + spec["files"]
@@ -172,7 +173,7 @@ def main():
     parser.add_argument("--build", default="build/vl")
     parser.add_argument("--jobs", type=int, default=4, help="cores for all builds together")
     parser.add_argument("--parallel", type=int, default=2, help="builds at once")
-    parser.add_argument("--opt", default="-O2", help="optimization of the evaluation code")
+    parser.add_argument("--opt", default="-O1", help="optimization of the evaluation code")
     parser.add_argument("--lists", default=os.path.join(ROOT, "dv/tests/*.list"))
     parser.add_argument("--only", action="append", help="build only these parameter sets")
     args = parser.parse_args()

@@ -3,7 +3,7 @@
 VL_BUILD ?= $(BUILD)/vl
 VL_JOBS ?= 4
 VL_PARALLEL ?= 2
-VL_OPT ?= -O2
+VL_OPT ?= -O1
 VL_RINIT = +verilator+rand+reset+2
 
 .PHONY: coverage verilate vl-test vl-coverage vl-all vl-past-repro vl-nba-repro
