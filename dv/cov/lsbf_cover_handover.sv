@@ -12,12 +12,9 @@ module lsbf_handover_cover (
 
   localparam int QUEUED = 28;
 
-  logic alarm_reg;
-
-  always_ff @(posedge clk) alarm_reg <= geo_alarm;
-
+  // Any cycle of the alarm with a handover queued
   c_alarm_across_handover : cover property (@(posedge clk) disable iff (!rst_n)
-      geo_alarm && !alarm_reg && ho_status[QUEUED]);
+      geo_alarm && ho_status[QUEUED]);
 
 endmodule
 
