@@ -232,6 +232,7 @@ design from random register values.
      - ``ctl_tsload``, ``ctl_tsload_lead``, ``rx_ts_load``
    * - Resets alone, in traffic, with an access right after
      - ``ctl_rst_n``, ``ctl_rst_rx``, ``ctl_rst_tx``, ``ctl_rst_ctl``,
+       ``adapt_rst_ctl``,
        ``ctl_rst_rinit``, ``rx_resets``
    * - Registers, responses, interrupts
      - ``ctl_regs``, ``ctl_reg_errors``, ``ctl_axi_order``,
@@ -380,3 +381,113 @@ line the runner cannot read stops the run.
      - acquisition from 1 kHz and 1.8 kHz residuals, mast passes with 1 ms
        and 10 ms frames, navigation bias, timestamp load, reset, missed
        detections
+
+Coverage
+--------
+
+Line and branch coverage of the RTL is measured in Verilator, which runs the
+same testbench and unit testbenches (the simulator counts no coverage).
+``make coverage`` builds one Verilator bench for each parameter set that its
+tests need, runs the tests named in ``dv/vl/coverage.list`` (every top-level
+entry of the default build and the scheduler and tracker testbench cases
+listed there), merges the coverage of the passed runs and checks it. A file
+of the RTL file list that shows no point, because it holds only structure or
+its statements sit in a branch of a generate that the default build does not
+take, is named in the output.
+
+A point is a line or a branch of a source file. It counts as hit when any
+instance of it was hit in any build that ran, so the figure is per source
+point, merged over the builds. The target is 90% of the lines and 90% of the
+branches of the files under ``rtl/``. The run also prints the figure per
+instance of the default build, in which every instance of a unit counts
+separately, and writes per-file tables of both. Two kinds of points are left
+out, each with its reason where it is left out: the testbench, the checkers
+and the macro models (``dv/vl/coverage.vlt``), and functions that only size
+or fill constants while the design is elaborated (``dv/vl/coverage.py``
+finds them and names them in its output).
+
+``make coverage`` fails when a build does not finish, a test that is not a
+listed known failure fails or leaves no coverage data, the data holds a line
+that the script cannot read, a figure is below its target or a cover point is
+not hit. Only passed runs are merged, so a known failure adds nothing. ``make vl-all`` runs every list entry on the benches of every
+parameter set, outside CI.
+
+The coverage tests (``dv/tests/cov.list``) run in both simulators like the
+other lists: ``cov_fallback_weak`` trains on a faint mast with the highest
+weak threshold, ``cov_fallback_unloaded`` trains with ``LOAD`` at 0 and one
+element silent, and ``nav_handover_swap`` also runs at the default build.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are cover properties in ``dv/cov/``, bound into the units
+like the checkers, in the Verilator benches only. Verilator counts each
+property's hits in the coverage data, and ``make coverage`` prints the count
+of every point and fails on one without a hit. A command is counted as
+applied when the sequencer takes it off the queue on its timestamp, and as
+late when it is refused as late.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+     - Hit by
+   * - ``c_sw_swap_applied``, ``c_sw_nco_applied``, ``c_sw_map_applied``
+     - a software bank swap, NCO load and beam-map change applied
+     - ``adapt_train`` and most adaptive tests (swap), ``ctl_timed``,
+       ``ctl_same_ts`` (NCO load and map)
+   * - ``c_ho_swap_applied``, ``c_ho_map_applied``
+     - a bank swap and a beam-map change of the handover scheduler applied
+     - ``nav_handover``, ``nav_defer``
+   * - ``c_trk_nco_applied``
+     - an NCO load of the tracker applied
+     - ``nav_contention``
+   * - ``c_sw_swap_late``, ``c_sw_nco_late``, ``c_sw_map_late``
+     - each software command kind refused as late
+     - ``ctl_timed``
+   * - ``c_late_by_one_cycle``
+     - a command with ``T = now + D_MIN - 1``, refused as late
+     - ``ctl_timed``
+   * - ``c_queue_full``, ``c_refused_full``
+     - 16 entries queued, and a command refused because of it
+     - ``ctl_nco_burst``, ``nav_defer_refused``
+   * - ``c_handover_with_swap``
+     - the scheduler's map command and a bank swap applied on one sample
+     - ``nav_handover_swap``
+   * - ``c_coast_then_alarm``
+     - ``geo_alarm`` rising after the predictor coasted on a stale record
+     - ``nav_stale``
+   * - ``c_alarm_across_handover``
+     - ``geo_alarm`` rising while a handover is queued
+     - ``ho_stall`` (scheduler testbench)
+   * - ``c_dead_element``
+     - an enabled element without a valid sample for 1,000 cycles while
+       others deliver
+     - ``rx_dead_element``, ``rx_counter_saturation``
+   * - ``c_input_saturation``
+     - ingest saturation, from a 40 dB interferer
+     - ``rx_interferer``
+   * - ``c_rst_n_alone``, ``c_rx_reset_alone``, ``c_tx_reset_alone``,
+       ``c_ctl_reset_alone``
+     - ``rst_n`` and each soft reset of ``RESET``, started in traffic with no
+       other reset running, with an AXI4-Lite access in the first cycle
+       after it
+     - ``ctl_rst_n``, ``ctl_rst_rx``, ``ctl_rst_tx``, ``ctl_rst_ctl``,
+       ``adapt_rst_ctl``
+   * - ``c_fallback_weak``, ``c_fallback_q_zero``,
+       ``c_fallback_energy_zero``, ``c_fallback_unloaded``,
+       ``c_fallback_exponent``
+     - each fallback cause of the solver: weak training, ``q = 0``,
+       ``E = 0``, a zero diagonal or overflow with ``LOAD = 0``, and
+       ``W_EXP`` out of range
+     - ``cov_fallback_weak``, ``nav_handover`` (``q = 0``),
+       ``cov_fallback_unloaded`` (a known failure, so its hit is not
+       counted); ``E = 0`` and ``W_EXP`` out of range are reached only by
+       the solver testbench (``fallback``), which does not run in Verilator
+
+The scheduler and the tracker cannot issue a late command: the scheduler
+times a swap at least 32 samples ahead and its map commands at the boundary
+it planned, and the tracker posts within 64 cycles a load timed at least 256
+cycles ahead. The cover file therefore asserts that no command of theirs is
+refused as late, in place of cover points that could not be hit.
