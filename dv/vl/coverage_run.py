@@ -185,7 +185,8 @@ def main():
                 os.symlink(os.path.join(args.build, "bench", name), link)
 
     run_args = argparse.Namespace(verilated=os.path.join(args.build, "areas"), build=os.path.join(args.build, "top"),
-                                  rinit="+verilator+rand+reset+2", sim="", rtl="", tb="")
+                                  rinit="+verilator+rand+reset+2", sim="", rtl="", tb="",
+                                  wall_limit=WALL_LIMIT_S)
     cases = []
     for _, entry in chosen_tops:
         cases.append(Case("top", entry["name"], entry["seed"], run_tests.test_tag(entry),
