@@ -36,6 +36,11 @@ Failing tests kept in the suite
        rms), and at closest approach 2 cm. At 1 ms frames the same bias
        gives 1.6 Hz rms. The loop as specified cannot meet the target with
        this bias and frame length, so the case stays a known failure.
+   * - ``cov_fallback_unloaded`` (top level)
+     - With ``LOAD`` at 0 and one element silent, the solver falls back as
+       the specification requires for a zero diagonal, but the reference
+       model stops with a singular matrix instead of predicting the
+       fallback.
    * - ``low_load`` at ``N_ELEM`` 32 (solver testbench)
      - At ``LOAD`` of 2^-12 with three 31 dB interferers the weight error
        reaches 2^-9.7 against the 2^-10 bound. The specification states
@@ -72,14 +77,16 @@ formal``, depth 20, about 15 minutes) is outside CI. The 200 SINR scenarios
 run outside CI (``make sinr-full``, about one minute on eight idle cores); CI
 runs the first 24.
 
-Line and branch coverage is measured outside CI with ``make vl-all``, which
-merges the passed Verilator runs and prints the figures of the files under
-``rtl/``. Two kinds of points are left out, each for a reason. The testbench,
-the checkers and the macro models are switched off in ``dv/vl/coverage.vlt``,
-because no design test is meant to close them. Functions that are called only
-in parameter declarations or from other such functions run while the design
-is elaborated and never in a test, so the coverage script finds them in the
-source and names them in its output (16 functions in six files).
+Line and branch coverage is measured in CI with ``make coverage``, on
+Verilator benches of the default build and of the scheduler and tracker
+testbenches, and counted once per source point over those builds (see the
+verification plan, Coverage). Two kinds of points are left out, each for a
+reason. The testbench, the checkers and the macro models are switched off in
+``dv/vl/coverage.vlt``, because no design test is meant to close them.
+Functions that are called only in parameter declarations or from other such
+functions run while the design is elaborated and never in a test, so the
+coverage script finds them in the source and names them in its output
+(16 functions in seven files).
 
 .. list-table::
    :header-rows: 1
@@ -87,27 +94,59 @@ source and names them in its output (16 functions in six files).
    * - Count
      - Lines
      - Branches
-   * - Each point once in the source
-     - 98.3% (1,176 of 1,196)
-     - 97.1% (1,409 of 1,451)
-   * - Each point in each instance and parameter set
-     - 82.7% (6,894 of 8,340)
-     - 72.2% (7,654 of 10,599)
+   * - Each point once in the source, over every build of the run (the
+       target's figure, 90% each)
+     - 98.6% (1,201 of 1,218)
+     - 97.7% (1,456 of 1,491)
+   * - Each point in each instance of the default build
+     - 95.3% (1,412 of 1,482)
+     - 94.9% (1,567 of 1,651)
 
-Counted once in the source, the lowest files are ``lsbf_ho_decide.v`` (78%
-of lines), ``lsbf_coef_gen_scale.v`` (84%), ``lsbf_tracker.v`` (90% of lines,
-72% of branches), ``lsbf_geo_beam.v`` (93%) and ``lsbf_coef_gen_txg.v``
-(93%). Counted in each instance, they are ``lsbf_beam_bits.vh`` (42%),
-``lsbf_solver_beam_seq.v`` (48%), ``lsbf_geo_round.v`` (61%),
-``lsbf_regs_adapt.v`` (66%) and ``lsbf_tracker.v`` (70%).
+These figures come from 73 passed top-level tests of the default build (the
+known failures ``adapt_phase`` and ``cov_fallback_unloaded`` add nothing)
+and the 24 scheduler and tracker testbench cases of ``dv/vl/coverage.list``,
+run in two invocations of the coverage script and merged. Counted once in
+the source, the lowest files are ``lsbf_ho_decide.v`` (78% of lines: the
+clamps of the speed to plus or minus 2,048 m/s are never reached),
+``lsbf_coef_gen_scale.v`` (84%), ``lsbf_coef_gen_req.v`` (89%),
+``lsbf_geo_extrap.v`` (90%) and ``lsbf_geo_beam.v`` (93%).
+``lsbf_tracker.v`` reaches 98% of lines and 87% of branches with its
+testbench, against 73% of branches at the top level alone. Counted in each
+instance of the default build, the lowest are ``lsbf_beam_bits.vh`` (58%),
+``lsbf_geo_round.v`` (62%), ``lsbf_ho_decide.v`` (78%), ``lsbf_delay.v``
+(81%) and ``lsbf_coef_gen_scale.v`` (84%). The solver's beam sequencer
+(97% of lines) and the adaptive register windows (96%) are no longer among
+them. No test was added for the generator's scaling or for the speed
+clamps of the scheduler.
 
-The whole run takes about 6,500 s of CPU time for 14 of the 15 builds (the
-largest one more), 2,300 s for the tests, and so about three CPU hours in
-all. On four cores of a shared machine whose load stayed between 15 and 100
-it did not finish in two hours. On eight idle cores it would need an estimated 25 minutes, which leaves no room next to the simulator tests in the CI budget
-of half an hour, so it stays outside CI. The default build alone (550 s of
-CPU time to build, about 1,700 s for its 69 tests) would take about five
-minutes on eight cores.
+Of the 26 cover points, 23 are hit. ``make coverage`` therefore fails on
+three solver fallback causes: ``E = 0`` and ``W_EXP`` out of range, which only
+the solver's testbench reaches and which does not run in Verilator, and the
+zero diagonal without loading, whose test ``cov_fallback_unloaded`` is a
+known failure of the reference model, so its run is not merged.
+
+``lsbf_spreader.v`` holds only structure, and ``lsbf_ram_sp.v`` keeps its
+statements in the branch of a generate that uses registers instead of a
+macro, which the default build does not take, so neither shows a point.
+
+Some Verilator benches do not run in ``make coverage``. The generator's
+testbench builds but fails its checks in every case under Verilator (76
+failures in ``gen_steer``, among them Lagrange taps that differ from the
+specification and receive gains far out of range), although it passes in the
+simulator. The cause was not looked for, and no generator bench case runs in
+``make coverage``. The solver's testbench generates one C++ source of 170 MB.
+Its compile at ``-O2`` was killed after 23 minutes on the shared machine, and
+it was not tried again, so the solver's fallback causes ``E = 0`` and
+``W_EXP`` out of range are not reached by ``make coverage``. The other
+parameter sets of the test lists run only in ``make vl-all``, outside CI.
+
+The default build's bench took 773 s of CPU time to build (680 s on four
+jobs of the shared machine, 2.4 GB at most), the scheduler's 69 s and the
+tracker's about 45 s. The 75 top-level tests with their checks took 512 s of
+CPU time (636 s on two jobs), and the 24 testbench cases about 95 s. That is
+about 25 CPU minutes in all, so eight idle cores should need about eight
+minutes, bounded by the single-threaded Verilator step of the default build.
+``make coverage`` has not been timed on an idle machine.
 
 Weaknesses
 ----------
@@ -236,15 +275,17 @@ Weaknesses
        every beam's select from beam 0.
    * - Verilator
      - ``make vl-all`` builds one Verilator bench per parameter set of the
-       test lists (15 benches, each holding the tests of every area), runs
-       every list entry on them with assertions on and merges the coverage of
-       the passed tests (``make vl-coverage``). Of the 103 list entries, 99 pass,
-       ``ctl_tsload`` fails for the second fault below, and the three
-       entries of the largest build (``N_ELEM=32``, ``N_BEAM=4``,
-       ``N_TAP=5``) were not run because its bench was still compiling at
-       the end of the run. Verilator draws other random values than the simulator for the same seed, so its runs
-       are further scenarios and not repeats (``adapt_phase``, a known failure
-       in the simulator, passes there).
+       test lists, each holding the tests of every area, runs every list
+       entry on them with assertions on and merges the coverage of the
+       passed tests (``make vl-coverage``). It was last run in full before
+       the register master below was changed and the benches were
+       optimized, when 99 of 103 entries passed, ``ctl_tsload`` failed for
+       the second fault below, and the three entries of the largest build
+       (``N_ELEM=32``, ``N_BEAM=4``, ``N_TAP=5``) were not run because its
+       bench was still compiling. It has not been run since, so the largest
+       build's tests have never run in Verilator. Verilator draws other
+       random values than the simulator for the same seed, so its runs are
+       further scenarios and not repeats.
 
        Two faults of Verilator 5.052 are known, each with a reduced case.
        The first reads a signal declared inside a generate block from the
@@ -256,16 +297,18 @@ Weaknesses
        loses a nonblocking assignment that a process makes after it was
        resumed, when an earlier one of the same process to the same variable
        is pending in that time step (``make vl-nba-repro``). The AXI4-Lite
-       master of the testbench clears and sets its ready that way between
-       back-to-back transfers, so each register access takes a cycle more
-       (bring-up ends at cycle 2,493 instead of 2,095), and ``ctl_tsload``
-       misses the window of its second load by one cycle.
+       master of the testbench now leaves its handshakes set at the end of a
+       transfer and clears them at the next falling edge when no request has
+       come, so it never makes two such assignments, and every access takes
+       the same cycles in both simulators. The slave samples the same values
+       at every rising edge as before (``ctl_axi_order`` and ``ctl_regs``
+       logged the same transfers in the same cycles in the simulator), and
+       ``ctl_tsload`` passes in Verilator.
 
-       The benches are compiled without optimization and run at about 480
-       cycles per second of CPU time. ``rx_counter_saturation`` (69,091
-       cycles, 144 s of CPU time) ends within the runner's 900 s limit only
-       while it gets more than a sixth of a core, which is why it timed out
-       on a loaded machine before.
+       The evaluation code of the benches is compiled at ``-O1``. The test
+       bodies become one coroutine of about 24 MB of C++, which is compiled
+       without optimization, because it only steps the tests and would
+       otherwise outlast the rest of the build.
    * - CI time
      - The test command runs lint, the model's own tests, every unit
        testbench case, 24 SINR scenarios, every top-level test, the
