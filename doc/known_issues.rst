@@ -88,15 +88,19 @@ coverage script finds them in the source and names them in its output
    * - Each point once in the source, over every build of the run (the
        target's figure, 90% each)
      - 98.6% (1,201 of 1,218)
-     - 97.7% (1,456 of 1,491)
+     - 97.6% (1,452 of 1,487)
    * - Each point in each instance of the default build
-     - 95.3% (1,412 of 1,482)
-     - 94.9% (1,567 of 1,651)
+     - 95.2% (1,403 of 1,473)
+     - 95.2% (1,555 of 1,633)
 
-These figures come from 73 passed top-level tests of the default build (the
-known failures ``adapt_phase`` and ``cov_fallback_unloaded`` add nothing)
-and the 24 scheduler and tracker testbench cases of ``dv/vl/coverage.list``,
-run in two invocations of the coverage script and merged. Counted once in
+These figures come from 82 passed top-level tests of the default build (the
+known failure ``cov_fallback_unloaded`` adds nothing) and the 24 scheduler
+and tracker testbench cases of ``dv/vl/coverage.list``. One run of the
+coverage script (the one ``make coverage`` runs) took 74 of the top-level
+tests and the testbench cases. The other eight entries (``adapt_phase``
+320 to 323, ``ctl_shadow_gen``, ``tx_beam_selects``) came into the test
+lists later and ran on the same bench in a second run, and merging them
+changed no figure. Counted once in
 the source, the lowest files are ``lsbf_ho_decide.v`` (78% of lines: the
 clamps of the speed to plus or minus 2,048 m/s are never reached),
 ``lsbf_coef_gen_scale.v`` (84%), ``lsbf_coef_gen_req.v`` (89%),
@@ -131,12 +135,12 @@ it was not tried again, so the solver's fallback causes ``E = 0`` and
 ``W_EXP`` out of range are not reached by ``make coverage``. The other
 parameter sets of the test lists run only in ``make vl-all``, outside CI.
 
-The default build's bench took 773 s of CPU time to build (680 s on four
-jobs of the shared machine, 2.4 GB at most), the scheduler's 69 s and the
-tracker's about 45 s. The 75 top-level tests with their checks took 512 s of
-CPU time (636 s on two jobs), and the 24 testbench cases about 95 s. That is
-about 25 CPU minutes in all, so eight idle cores should need about eight
-minutes, bounded by the single-threaded Verilator step of the default build.
+The run took 1,438 s of CPU time in all and 1,050 s on a shared machine
+whose load stayed far above eight: 662 s to build the default bench on four
+jobs (874 s of CPU time, 2.4 GB at most) and 387 s for the 99 cases on two
+jobs. The eight later entries took 57 s more on two jobs. The scheduler's and tracker's benches were already built (69 s and
+about 45 s of CPU time). Eight idle cores should need about seven minutes,
+bounded by the single-threaded Verilator step of the default build, but
 ``make coverage`` has not been timed on an idle machine.
 
 Weaknesses
