@@ -100,8 +100,7 @@ coverage script (the one ``make coverage`` runs) took 74 of the top-level
 tests and the testbench cases. The other eight entries (``adapt_phase``
 320 to 323, ``ctl_shadow_gen``, ``tx_beam_selects``) came into the test
 lists later and ran on the same bench in a second run, and merging them
-changed no figure. Counted once in
-the source, the lowest files are ``lsbf_ho_decide.v`` (78% of lines: the
+changed no figure. Counted once in the source, the lowest files are ``lsbf_ho_decide.v`` (78% of lines: the
 clamps of the speed to plus or minus 2,048 m/s are never reached),
 ``lsbf_coef_gen_scale.v`` (84%), ``lsbf_coef_gen_req.v`` (89%),
 ``lsbf_geo_extrap.v`` (90%) and ``lsbf_geo_beam.v`` (93%).
@@ -130,16 +129,17 @@ failures in ``gen_steer``, among them Lagrange taps that differ from the
 specification and receive gains far out of range), although it passes in the
 simulator. The cause was not looked for, and no generator bench case runs in
 ``make coverage``. The solver's testbench generates one C++ source of 170 MB.
-Its compile at ``-O2`` was killed after 23 minutes on the shared machine, and
-it was not tried again, so the solver's fallback causes ``E = 0`` and
-``W_EXP`` out of range are not reached by ``make coverage``. The other
+Its compile at ``-O2`` was killed after 23 minutes on the shared machine,
+and a second attempt without optimization was stopped to leave memory for
+the default bench, so the solver's fallback causes ``E = 0`` and ``W_EXP``
+out of range are not reached by ``make coverage``. The other
 parameter sets of the test lists run only in ``make vl-all``, outside CI.
 
 The run took 1,438 s of CPU time in all and 1,050 s on a shared machine
 whose load stayed far above eight: 662 s to build the default bench on four
 jobs (874 s of CPU time, 2.4 GB at most) and 387 s for the 99 cases on two
-jobs. The eight later entries took 57 s more on two jobs. The scheduler's and tracker's benches were already built (69 s and
-about 45 s of CPU time). Eight idle cores should need about seven minutes,
+jobs. The eight later entries took 57 s more on two jobs. The scheduler's
+and tracker's benches were already built (69 s and about 45 s of CPU time). Eight idle cores should need about seven minutes,
 bounded by the single-threaded Verilator step of the default build, but
 ``make coverage`` has not been timed on an idle machine.
 
