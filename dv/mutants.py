@@ -30,7 +30,7 @@ CONTROL_FILES = ["lsbf_sequencer.v", "lsbf_beam_state.v", "lsbf_timebase.v", "ls
                  "lsbf_axil_slave.v", "lsbf_irq.v"]
 DATA_FILES = ["lsbf_ingest.v", "lsbf_ingest_lane.v", "lsbf_coef_bank.v", "lsbf_combiner.v",
               "lsbf_csa_tree.v", "lsbf_cmul.v", "lsbf_nco.v", "lsbf_rotator.v", "lsbf_beam_out.v",
-              "lsbf_cordic.v"]
+              "lsbf_cordic.v", "lsbf_cmul_parts.v"]
 
 # Units added after the first draw: control files, then data files
 UNITS = {

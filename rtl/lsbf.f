@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/lsbf_delay.v
+rtl/lsbf_cmul_parts.v
 rtl/lsbf_cmul.v
 rtl/lsbf_cmul_copies.v
 rtl/lsbf_cordic.v

@@ -3,7 +3,7 @@
 module lsbf_cmul #(
     parameter A_W    = 16,
     parameter B_W    = 18,
-    parameter STAGES = 2
+    parameter STAGES = 3
 ) (
     input  wire             clk,
     input  wire [  A_W-1:0] a_re,
@@ -14,60 +14,37 @@ module lsbf_cmul #(
     output wire [A_W+B_W:0] p_im
 );
 
-  // The b operand is split into a signed upper and an unsigned lower half, so
-  // the first stage holds only half-width products and the second stage adds
-  // four terms per output with one carry-propagate add.
-  localparam LO_W = B_W / 2;
-  localparam HI_W = B_W - LO_W;
-  localparam LO_PROD_W = A_W + LO_W + 1;
-  localparam HI_PROD_W = A_W + HI_W;
+  // The b operand is taken a cycle ahead of a and recoded into a register, the
+  // half-width partial products follow, and the last stage adds four terms per
+  // output with one carry-propagate add. STAGES counts from b.
   localparam OUT_W = A_W + B_W + 1;
 
-  wire signed [     HI_W-1:0] b_re_hi = b_re[B_W-1:LO_W];
-  wire signed [     HI_W-1:0] b_im_hi = b_im[B_W-1:LO_W];
-  wire signed [       LO_W:0] b_re_lo = {1'b0, b_re[LO_W-1:0]};
-  wire signed [       LO_W:0] b_im_lo = {1'b0, b_im[LO_W-1:0]};
+  wire [4*OUT_W-1:0] re_parts;
+  wire [4*OUT_W-1:0] im_parts;
 
-  reg signed  [HI_PROD_W-1:0] rr_hi_reg;
-  reg signed  [LO_PROD_W-1:0] rr_lo_reg;
-  reg signed  [HI_PROD_W-1:0] ii_hi_reg;
-  reg signed  [LO_PROD_W-1:0] ii_lo_reg;
-  reg signed  [HI_PROD_W-1:0] ri_hi_reg;
-  reg signed  [LO_PROD_W-1:0] ri_lo_reg;
-  reg signed  [HI_PROD_W-1:0] ir_hi_reg;
-  reg signed  [LO_PROD_W-1:0] ir_lo_reg;
-  reg signed  [    OUT_W-1:0] re_reg;
-  reg signed  [    OUT_W-1:0] im_reg;
+  lsbf_cmul_parts #(
+      .A_W(A_W),
+      .B_W(B_W)
+  ) u_parts (
+      .clk     (clk),
+      .a_re    (a_re),
+      .a_im    (a_im),
+      .b_re    (b_re),
+      .b_im    (b_im),
+      .re_parts(re_parts),
+      .im_parts(im_parts)
+  );
 
-  // Form the half-width partial products
-  always @(posedge clk) begin
-    rr_hi_reg <= $signed(a_re) * b_re_hi;
-    rr_lo_reg <= $signed(a_re) * b_re_lo;
-    ii_hi_reg <= $signed(a_im) * b_im_hi;
-    ii_lo_reg <= $signed(a_im) * b_im_lo;
-    ri_hi_reg <= $signed(a_re) * b_im_hi;
-    ri_lo_reg <= $signed(a_re) * b_im_lo;
-    ir_hi_reg <= $signed(a_im) * b_re_hi;
-    ir_lo_reg <= $signed(a_im) * b_re_lo;
-  end
-
-  // Align the partial products to the output width
-  wire signed [OUT_W-1:0] rr_hi_ext = {
-    {(OUT_W - HI_PROD_W - LO_W) {rr_hi_reg[HI_PROD_W-1]}}, rr_hi_reg, {LO_W{1'b0}}
-  };
-  wire signed [OUT_W-1:0] ii_hi_ext = {
-    {(OUT_W - HI_PROD_W - LO_W) {ii_hi_reg[HI_PROD_W-1]}}, ii_hi_reg, {LO_W{1'b0}}
-  };
-  wire signed [OUT_W-1:0] ri_hi_ext = {
-    {(OUT_W - HI_PROD_W - LO_W) {ri_hi_reg[HI_PROD_W-1]}}, ri_hi_reg, {LO_W{1'b0}}
-  };
-  wire signed [OUT_W-1:0] ir_hi_ext = {
-    {(OUT_W - HI_PROD_W - LO_W) {ir_hi_reg[HI_PROD_W-1]}}, ir_hi_reg, {LO_W{1'b0}}
-  };
-  wire signed [OUT_W-1:0] rr_lo_ext = {{(OUT_W - LO_PROD_W) {rr_lo_reg[LO_PROD_W-1]}}, rr_lo_reg};
-  wire signed [OUT_W-1:0] ii_lo_ext = {{(OUT_W - LO_PROD_W) {ii_lo_reg[LO_PROD_W-1]}}, ii_lo_reg};
-  wire signed [OUT_W-1:0] ri_lo_ext = {{(OUT_W - LO_PROD_W) {ri_lo_reg[LO_PROD_W-1]}}, ri_lo_reg};
-  wire signed [OUT_W-1:0] ir_lo_ext = {{(OUT_W - LO_PROD_W) {ir_lo_reg[LO_PROD_W-1]}}, ir_lo_reg};
+  wire [OUT_W-1:0] rr_hi_ext = re_parts[0+:OUT_W];
+  wire [OUT_W-1:0] rr_lo_ext = re_parts[OUT_W+:OUT_W];
+  wire [OUT_W-1:0] ii_hi_ext = re_parts[2*OUT_W+:OUT_W];
+  wire [OUT_W-1:0] ii_lo_ext = re_parts[3*OUT_W+:OUT_W];
+  wire [OUT_W-1:0] ri_hi_ext = im_parts[0+:OUT_W];
+  wire [OUT_W-1:0] ri_lo_ext = im_parts[OUT_W+:OUT_W];
+  wire [OUT_W-1:0] ir_hi_ext = im_parts[2*OUT_W+:OUT_W];
+  wire [OUT_W-1:0] ir_lo_ext = im_parts[3*OUT_W+:OUT_W];
+  reg  [OUT_W-1:0] re_reg;
+  reg  [OUT_W-1:0] im_reg;
 
   // Combine into real and imaginary parts
   always @(posedge clk) begin
@@ -78,7 +55,7 @@ module lsbf_cmul #(
   // Pad to the requested latency
   lsbf_delay #(
       .WIDTH(2 * OUT_W),
-      .DEPTH(STAGES - 2),
+      .DEPTH(STAGES - 3),
       .RESET(0)
   ) u_pad (
       .clk     (clk),

@@ -33,7 +33,9 @@ module lsbf_combiner #(
   localparam SCALED_W = ACC_W + 1;
   localparam LINE_W = CPLX_W * N_ELEM;
   localparam N_TERM = N_ELEM * N_TAP;
-  localparam MULTIPLY_STAGES = 2;
+  localparam PARTS = 4;
+  localparam N_ROW = PARTS * N_TERM;
+  localparam MULTIPLY_STAGES = 1;
   localparam TREE_LEVELS_PER_STAGE = 3;
   localparam TREE_LATENCY = `LSBF_POS_SHIFT - `LSBF_POS_COMB_IN - MULTIPLY_STAGES;
   localparam [Z_W-1:0] Z_MAX = {1'b0, {(Z_W - 1) {1'b1}}};
@@ -76,9 +78,9 @@ module lsbf_combiner #(
     end
   endgenerate
 
-  // Multiply every tap by its coefficient, term e*N_TAP+k of each beam
-  wire [PRODUCT_W*N_BEAM*N_TERM-1:0] product_re;
-  wire [PRODUCT_W*N_BEAM*N_TERM-1:0] product_im;
+  // Multiply every tap by its coefficient, four rows for term e*N_TAP+k of each beam
+  wire [PRODUCT_W*N_ROW*N_BEAM-1:0] rows_re;
+  wire [PRODUCT_W*N_ROW*N_BEAM-1:0] rows_im;
 
   generate
     for (beam = 0; beam < N_BEAM; beam = beam + 1) begin : g_beam_multiply
@@ -86,59 +88,64 @@ module lsbf_combiner #(
         for (tap = 0; tap < N_TAP; tap = tap + 1) begin : g_tap
           localparam TERM = (beam * N_ELEM + elem) * N_TAP + tap;
 
-          wire [     CPLX_W-1:0] sample = tap_data[(tap*N_ELEM+elem)*CPLX_W+:CPLX_W];
-          reg  [COEF_CPLX_W-1:0] weight_reg;
+          wire [CPLX_W-1:0] sample = tap_data[(tap*N_ELEM+elem)*CPLX_W+:CPLX_W];
+          wire [COEF_CPLX_W-1:0] weight = coef[TERM*COEF_CPLX_W+:COEF_CPLX_W];
+          wire [PARTS*PRODUCT_W-1:0] re_parts;
 
-          // Copy the coefficient next to its multiplier, one stage after the bank's select
-          always @(posedge clk) begin
-            weight_reg <= coef[TERM*COEF_CPLX_W+:COEF_CPLX_W];
-          end
-
-          lsbf_cmul #(
-              .A_W   (SAMPLE_W),
-              .B_W   (COEF_W),
-              .STAGES(MULTIPLY_STAGES)
+          // Recode the coefficient into a register beside its multiplier, one stage after the bank's select
+          lsbf_cmul_parts #(
+              .A_W(SAMPLE_W),
+              .B_W(COEF_W)
           ) u_cmul (
-              .clk (clk),
-              .a_re(sample[SAMPLE_W-1:0]),
-              .a_im(sample[CPLX_W-1:SAMPLE_W]),
-              .b_re(weight_reg[COEF_W-1:0]),
-              .b_im(weight_reg[COEF_CPLX_W-1:COEF_W]),
-              .p_re(product_re[TERM*PRODUCT_W+:PRODUCT_W]),
-              .p_im(product_im[TERM*PRODUCT_W+:PRODUCT_W])
+              .clk     (clk),
+              .a_re    (sample[SAMPLE_W-1:0]),
+              .a_im    (sample[CPLX_W-1:SAMPLE_W]),
+              .b_re    (weight[COEF_W-1:0]),
+              .b_im    (weight[COEF_CPLX_W-1:COEF_W]),
+              .re_parts(re_parts),
+              .im_parts(rows_im[PARTS*TERM*PRODUCT_W+:PARTS*PRODUCT_W])
           );
+
+          // Subtract the imaginary products as inverted rows
+          assign rows_re[PARTS*TERM*PRODUCT_W+:PARTS*PRODUCT_W] = {
+            ~re_parts[2*PRODUCT_W+:2*PRODUCT_W], re_parts[0+:2*PRODUCT_W]
+          };
         end
       end
     end
   endgenerate
 
-  // Sum over elements and taps
+  // Sum over elements and taps, straight from the partial products
+  // The real rows hold 2 * N_TERM inverted products, whose missing ones come
+  // back in a constant row.
+  localparam [PRODUCT_W-1:0] RE_CORRECTION = 2 * N_TERM;
+
   wire [ACC_W*N_BEAM-1:0] acc_re;
   wire [ACC_W*N_BEAM-1:0] acc_im;
 
   generate
     for (beam = 0; beam < N_BEAM; beam = beam + 1) begin : g_beam_sum
       lsbf_csa_tree #(
-          .N_IN            (N_TERM),
+          .N_IN            (N_ROW + 1),
           .IN_W            (PRODUCT_W),
           .OUT_W           (ACC_W),
           .LEVELS_PER_STAGE(TREE_LEVELS_PER_STAGE),
           .LATENCY         (TREE_LATENCY)
       ) u_tree_re (
           .clk    (clk),
-          .in_data(product_re[beam*N_TERM*PRODUCT_W+:N_TERM*PRODUCT_W]),
+          .in_data({RE_CORRECTION, rows_re[beam*N_ROW*PRODUCT_W+:N_ROW*PRODUCT_W]}),
           .out_sum(acc_re[beam*ACC_W+:ACC_W])
       );
 
       lsbf_csa_tree #(
-          .N_IN            (N_TERM),
+          .N_IN            (N_ROW),
           .IN_W            (PRODUCT_W),
           .OUT_W           (ACC_W),
           .LEVELS_PER_STAGE(TREE_LEVELS_PER_STAGE),
           .LATENCY         (TREE_LATENCY)
       ) u_tree_im (
           .clk    (clk),
-          .in_data(product_im[beam*N_TERM*PRODUCT_W+:N_TERM*PRODUCT_W]),
+          .in_data(rows_im[beam*N_ROW*PRODUCT_W+:N_ROW*PRODUCT_W]),
           .out_sum(acc_im[beam*ACC_W+:ACC_W])
       );
     end

@@ -83,24 +83,20 @@ module lsbf_tx_element #(
       for (tap = 0; tap < N_TAP; tap = tap + 1) begin : g_tap
         localparam TERM = beam * N_TAP + tap;
 
-        wire [   U_CPLX_W-1:0] sample = u_taps[TERM*U_CPLX_W+:U_CPLX_W];
-        reg  [COEF_CPLX_W-1:0] weight_reg;
+        wire [U_CPLX_W-1:0] sample = u_taps[TERM*U_CPLX_W+:U_CPLX_W];
+        wire [COEF_CPLX_W-1:0] weight = coef[TERM*COEF_CPLX_W+:COEF_CPLX_W];
 
-        // Copy the coefficient next to its multiplier, one stage after the bank's select
-        always @(posedge clk) begin
-          weight_reg <= coef[TERM*COEF_CPLX_W+:COEF_CPLX_W];
-        end
-
+        // Recode the coefficient into a register beside its multiplier, one stage after the bank's select
         lsbf_cmul #(
             .A_W   (U_W),
             .B_W   (COEF_W),
-            .STAGES(2)
+            .STAGES(3)
         ) u_cmul (
             .clk (clk),
             .a_re(sample[U_W-1:0]),
             .a_im(sample[U_CPLX_W-1:U_W]),
-            .b_re(weight_reg[COEF_W-1:0]),
-            .b_im(weight_reg[COEF_CPLX_W-1:COEF_W]),
+            .b_re(weight[COEF_W-1:0]),
+            .b_im(weight[COEF_CPLX_W-1:COEF_W]),
             .p_re(product_re[TERM*PRODUCT_W+:PRODUCT_W]),
             .p_im(product_im[TERM*PRODUCT_W+:PRODUCT_W])
         );

@@ -3,14 +3,14 @@
 # Then run from this folder: eqy -d ../../build/formal/m16 mutant_m16.eqy
 
 [gold]
-read_verilog -sv ../../rtl/lsbf_cmul.v ../../rtl/lsbf_delay.v
-chparam -set A_W 16 -set B_W 18 -set STAGES 2 lsbf_cmul
-prep -top lsbf_cmul
+read_verilog -sv ../../rtl/lsbf_cmul_parts.v
+chparam -set A_W 16 -set B_W 18 lsbf_cmul_parts
+prep -top lsbf_cmul_parts
 
 [gate]
-read_verilog -sv ../../build/mutants/m16/rtl/lsbf_cmul.v ../../rtl/lsbf_delay.v
-chparam -set A_W 16 -set B_W 18 -set STAGES 2 lsbf_cmul
-prep -top lsbf_cmul
+read_verilog -sv ../../build/mutants/m16/rtl/lsbf_cmul_parts.v
+chparam -set A_W 16 -set B_W 18 lsbf_cmul_parts
+prep -top lsbf_cmul_parts
 
 [strategy sby]
 use sby

@@ -245,8 +245,8 @@ module lsbf_combiner_sva #(
     input logic                                                           rx_rst,
     input logic                                                           x_any,
     input logic [                                         `LSBF_TS_W-1:0] x_ts,
-    input logic [(`LSBF_SAMPLE_W+`LSBF_COEF_W+1)*N_BEAM*N_ELEM*N_TAP-1:0] product_re,
-    input logic [(`LSBF_SAMPLE_W+`LSBF_COEF_W+1)*N_BEAM*N_ELEM*N_TAP-1:0] product_im,
+    input logic [(`LSBF_SAMPLE_W+`LSBF_COEF_W+1)*4*N_BEAM*N_ELEM*N_TAP-1:0] rows_re,
+    input logic [(`LSBF_SAMPLE_W+`LSBF_COEF_W+1)*4*N_BEAM*N_ELEM*N_TAP-1:0] rows_im,
     input logic [                                 `LSBF_ACC_W*N_BEAM-1:0] acc_re,
     input logic [                                 `LSBF_ACC_W*N_BEAM-1:0] acc_im,
     input logic [                         `LSBF_ROT_IN_CPLX_W*N_BEAM-1:0] z_data,
@@ -260,7 +260,8 @@ module lsbf_combiner_sva #(
   localparam ACC_W = `LSBF_ACC_W;
   localparam Z_W = `LSBF_ROT_IN_W;
   localparam N_TERM = N_ELEM * N_TAP;
-  localparam TREE_DELAY = `LSBF_POS_SHIFT - `LSBF_POS_COMB_IN - 2;
+  localparam N_ROW = 4 * N_TERM;
+  localparam TREE_DELAY = `LSBF_POS_SHIFT - `LSBF_POS_COMB_IN - 1;
   localparam CLEAR_MAX = LAT + 1;
   localparam logic signed [Z_W-1:0] Z_MAX = (1 <<< (Z_W - 1)) - 1;
   localparam logic signed [Z_W-1:0] Z_MIN = -(1 <<< (Z_W - 1));
@@ -306,12 +307,13 @@ module lsbf_combiner_sva #(
   ))
   else $error("z_data, z_ts or z_sat unknown while z_valid");
 
-  // Sum the products of one beam exactly
-  function automatic longint beam_sum(input logic [PRODUCT_W*N_BEAM*N_TERM-1:0] product,
-                                      input int beam);
-    longint total = 0;
-    for (int term = 0; term < N_TERM; term++) begin
-      total += longint'($signed(product[(beam*N_TERM+term)*PRODUCT_W+:PRODUCT_W]));
+  // Sum the partial product rows of one beam exactly
+  // Each term's two imaginary products enter the real rows inverted, one short each.
+  function automatic longint beam_sum(input logic [PRODUCT_W*N_BEAM*N_ROW-1:0] rows,
+                                      input int beam, input longint correction);
+    longint total = correction;
+    for (int row = 0; row < N_ROW; row++) begin
+      total += longint'($signed(rows[(beam*N_ROW+row)*PRODUCT_W+:PRODUCT_W]));
     end
     return total;
   endfunction
@@ -326,17 +328,17 @@ module lsbf_combiner_sva #(
     for (int beam = 0; beam < N_BEAM; beam++) begin
       products_known[beam] = !$isunknown(
           {
-            product_re[beam*N_TERM*PRODUCT_W+:N_TERM*PRODUCT_W],
-            product_im[beam*N_TERM*PRODUCT_W+:N_TERM*PRODUCT_W]
+            rows_re[beam*N_ROW*PRODUCT_W+:N_ROW*PRODUCT_W],
+            rows_im[beam*N_ROW*PRODUCT_W+:N_ROW*PRODUCT_W]
           }
       );
-      sum_re[beam] = beam_sum(product_re, beam);
-      sum_im[beam] = beam_sum(product_im, beam);
+      sum_re[beam] = beam_sum(rows_re, beam, 2 * N_TERM);
+      sum_im[beam] = beam_sum(rows_im, beam, 0);
     end
   end
 
   // Count ticks from time zero. The tree is never reset, so its output follows the
-  // products only once it has been clocked TREE_DELAY times, known or not.
+  // rows only once it has been clocked TREE_DELAY times, known or not.
   int unsigned tree_ticks = 0;
 
   always @(posedge clk) begin
@@ -349,13 +351,13 @@ module lsbf_combiner_sva #(
     wire signed [ACC_W-1:0] beam_acc_re = acc_re[beam*ACC_W+:ACC_W];
     wire signed [ACC_W-1:0] beam_acc_im = acc_im[beam*ACC_W+:ACC_W];
 
-    // Check the tree sum against the products
+    // Check the tree sum against the rows
     a_tree_sum :
     assert property (@(posedge clk) disable iff (!rst_n)
         tree_ticks >= TREE_DELAY && $past(products_known[beam], TREE_DELAY) |->
         longint'(beam_acc_re) == $past(sum_re[beam], TREE_DELAY) &&
         longint'(beam_acc_im) == $past(sum_im[beam], TREE_DELAY))
-    else $error("beam %0d accumulator differs from the sum of its products", beam);
+    else $error("beam %0d accumulator differs from the sum of its rows", beam);
 
     a_sat_at_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -411,8 +413,8 @@ bind lsbf_combiner lsbf_combiner_sva #(
     .rx_rst    (rx_rst),
     .x_any     (x_any),
     .x_ts      (x_ts),
-    .product_re(product_re),
-    .product_im(product_im),
+    .rows_re   (rows_re),
+    .rows_im   (rows_im),
     .acc_re    (acc_re),
     .acc_im    (acc_im),
     .z_data    (z_data),
