@@ -58,6 +58,8 @@ rtl/lsbf_geometry.v
 rtl/lsbf_ho_decide.v
 rtl/lsbf_ho_window.v
 rtl/lsbf_ho_roles.v
+rtl/lsbf_ho_progress.v
+rtl/lsbf_ho_resteer.v
 rtl/lsbf_handover.v
 rtl/lsbf_trk_mul.v
 rtl/lsbf_tracker.v

@@ -92,57 +92,46 @@ module lsbf_handover #(
   localparam [1:0] WHAT_COMMIT = 2'd1;
   localparam [1:0] WHAT_SWAP = 2'd2;
 
-  integer                 b;
-  integer                 c;
+  integer              b;
 
-  wire                    clear = !rst_n || ctl_rst || !ctrl_auto;
+  wire                 clear = !rst_n || ctl_rst || !ctrl_auto;
 
   // Scheduler activity
-  reg                     active_reg;
-  reg                     init_pending_reg;
+  reg                  active_reg;
+  reg                  init_pending_reg;
 
-  // Per-beam progress on its mast
-  reg     [ 2*N_BEAM-1:0] settle_reg;
-  reg     [   N_BEAM-1:0] windowed_reg;
-  reg     [   N_BEAM-1:0] swapped_reg;
-  reg     [   N_BEAM-1:0] stale_reg;
-  reg     [   N_BEAM-1:0] swap_posted_reg;
-  reg     [CW*N_BEAM-1:0] since_reg;
-  reg     [UW*N_BEAM-1:0] u_ref_reg;
-  reg     [UW*N_BEAM-1:0] v_ref_reg;
-  reg     [TW*N_BEAM-1:0] slot_reg;
-  reg     [   N_BEAM-1:0] blocked_reg;
+  // Queued swaps
+  reg     [N_BEAM-1:0] swap_posted_reg;
 
   // Handover progress
-  reg                     vel_alarm_reg;
-  reg                     defer_alarm_reg;
-  reg     [       CW-1:0] defer_cnt_reg;
-  reg                     decided_reg;
-  reg     [     TS_W-1:0] decide_ts_reg;
-  reg                     commit_due_reg;
-  reg     [       DW-1:0] commit_map_reg;
-  reg                     commit_pending_reg;
-  reg     [     TS_W-1:0] commit_early_reg;
-  reg                     init_map_due_reg;
-  reg     [       DW-1:0] init_map_reg;
+  reg                  vel_alarm_reg;
+  reg                  defer_alarm_reg;
+  reg     [    CW-1:0] defer_cnt_reg;
+  reg                  decided_reg;
+  reg     [  TS_W-1:0] decide_ts_reg;
+  reg                  commit_due_reg;
+  reg     [    DW-1:0] commit_map_reg;
+  reg                  commit_pending_reg;
+  reg     [  TS_W-1:0] commit_early_reg;
+  reg                  init_map_due_reg;
+  reg     [    DW-1:0] init_map_reg;
 
   // Sequencer request
-  reg     [          1:0] rq_state_reg;
-  reg     [          1:0] rq_what_reg;
-  reg     [       BW-1:0] rq_beam_reg;
-  reg                     rq_imm_reg;
-  reg     [     TS_W-1:0] rq_ts_reg;
-  reg     [       DW-1:0] rq_arg0_reg;
+  reg     [       1:0] rq_state_reg;
+  reg     [       1:0] rq_what_reg;
+  reg     [    BW-1:0] rq_beam_reg;
+  reg                  rq_imm_reg;
+  reg     [  TS_W-1:0] rq_ts_reg;
+  reg     [    DW-1:0] rq_arg0_reg;
 
   // Events
-  reg                     ev_defer_reg;
-  reg                     ev_done_reg;
-  reg                     ev_defer_alarm_reg;
-  reg                     ev_vel_alarm_reg;
-  reg                     ev_skip_reg;
-  reg                     ev_conflict_reg;
-  reg     [   N_BEAM-1:0] resteer_reg;
-  reg     [   N_BEAM-1:0] discard_reg;
+  reg                  ev_defer_reg;
+  reg                  ev_done_reg;
+  reg                  ev_defer_alarm_reg;
+  reg                  ev_vel_alarm_reg;
+  reg                  ev_skip_reg;
+  reg                  ev_conflict_reg;
+  reg     [N_BEAM-1:0] discard_reg;
 
   `include "lsbf_beam_bits.vh"
 
@@ -167,27 +156,16 @@ module lsbf_handover #(
   wire [DW-1:0] map_next;
   wire [DW-1:0] map_rotated;
   wire treq_take = treq_valid && treq_ready;
-  wire spare_ready = AUTO_OK && pick(role_mast_valid, spare_beam) && pick(swapped_reg, spare_beam);
 
-  // Judge the slot of every beam against the higher ranks
-  reg [N_BEAM-1:0] blocked_now;
+  // Per-beam progress on its mast
+  wire [N_BEAM-1:0] windowed;
+  wire [N_BEAM-1:0] swapped;
+  wire [TW*N_BEAM-1:0] slot;
+  wire [N_BEAM-1:0] blocked;
+  wire [N_BEAM-1:0] blocked_now;
+  wire [N_BEAM-1:0] due_new;
 
-  always @* begin
-    blocked_now = {N_BEAM{1'b0}};
-    for (b = 0; b < N_BEAM; b = b + 1) begin
-      for (c = 0; c < N_BEAM; c = c + 1) begin
-        if (c != b && active_reg && role_mast_valid[b] && role_mast_valid[c] &&
-            settle_reg[2*b+1] && settle_reg[2*c+1] &&
-            port_of(
-                role_port, c
-            ) < port_of(
-                role_port, b
-            ) && slot_reg[c*TW+:TW] == slot_reg[b*TW+:TW]) begin
-          blocked_now[b] = 1'b1;
-        end
-      end
-    end
-  end
+  wire spare_ready = AUTO_OK && pick(role_mast_valid, spare_beam) && pick(swapped, spare_beam);
 
   // Count down to the next boundary, so no 64-bit subtract sits on a path
   // The count restarts from FRAME_LEN at every boundary. A load lands D_LOAD
@@ -307,83 +285,35 @@ module lsbf_handover #(
       .map_rotated (map_rotated)
   );
 
-  // Spot a swap landing, the shadow entering guard
-  reg [N_BEAM-1:0] guard_seen_reg;
-  reg [N_BEAM-1:0] swap_landed;
-
-  always @* begin
-    for (b = 0; b < N_BEAM; b = b + 1) begin
-      swap_landed[b] = shadow_state[b*SW+:SW] == `LSBF_SHADOW_GUARD && !guard_seen_reg[b];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      guard_seen_reg <= {N_BEAM{1'b0}};
-    end else begin
-      for (b = 0; b < N_BEAM; b = b + 1) begin
-        guard_seen_reg[b] <= shadow_state[b*SW+:SW] == `LSBF_SHADOW_GUARD;
-      end
-    end
-  end
-
   // Count settled predictions, windows and swaps on each mast
 
-  always @(posedge clk) begin
-    if (clear) begin
-      settle_reg   <= {(2 * N_BEAM) {1'b0}};
-      windowed_reg <= {N_BEAM{1'b0}};
-      swapped_reg  <= {N_BEAM{1'b0}};
-      stale_reg    <= {N_BEAM{1'b0}};
-      since_reg    <= {(CW * N_BEAM) {1'b0}};
-      slot_reg     <= {(TW * N_BEAM) {1'b0}};
-      blocked_reg  <= {N_BEAM{1'b0}};
-    end else begin
-      if (geo_valid) begin
-        slot_reg <= geo_slot;
-      end
-      blocked_reg <= blocked_now;
-      for (b = 0; b < N_BEAM; b = b + 1) begin
-        if (assigned[b]) begin
-          settle_reg[2*b+:2] <= 2'd0;
-          windowed_reg[b] <= 1'b0;
-          swapped_reg[b] <= 1'b0;
-          since_reg[b*CW+:CW] <= {CW{1'b0}};
-          // A result for the old mast may still land, so let it pass uncounted
-          stale_reg[b] <= train_busy[b] || shadow_state[b*SW+:SW] == `LSBF_SHADOW_READY ||
-              shadow_state[b*SW+:SW] == `LSBF_SHADOW_QUEUED;
-        end else begin
-          if (geo_valid && !settle_reg[2*b+1]) begin
-            settle_reg[2*b+:2] <= settle_reg[2*b+:2] + 2'd1;
-          end
-          if (treq_take && treq_beam == b[BW-1:0]) begin
-            windowed_reg[b] <= 1'b1;
-            since_reg[b*CW+:CW] <= {CW{1'b0}};
-          end else if (frame_boundary && active_reg && since_reg[b*CW+:CW] != {CW{1'b1}}) begin
-            since_reg[b*CW+:CW] <= since_reg[b*CW+:CW] + 1'b1;
-          end
-          if (swap_landed[b] && stale_reg[b]) begin
-            stale_reg[b] <= 1'b0;
-          end else if (swap_landed[b]) begin
-            swapped_reg[b] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
+  lsbf_ho_progress #(
+      .N_BEAM(N_BEAM)
+  ) u_progress (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (clear),
+      .active            (active_reg),
+      .geo_valid         (geo_valid),
+      .geo_slot          (geo_slot),
+      .role_port         (role_port),
+      .role_mast_valid   (role_mast_valid),
+      .assigned          (assigned),
+      .shadow_state      (shadow_state),
+      .train_busy        (train_busy),
+      .treq_take         (treq_take),
+      .treq_beam         (treq_beam),
+      .frame_boundary    (frame_boundary),
+      .cfg_train_interval(cfg_train_interval),
+      .windowed          (windowed),
+      .swapped           (swapped),
+      .slot              (slot),
+      .blocked           (blocked),
+      .blocked_now       (blocked_now),
+      .due_new           (due_new)
+  );
 
-  // Decide which beams train in the frame that starts now
-  wire [CW-1:0] interval = (cfg_train_interval == {CW{1'b0}}) ? {{(CW - 1) {1'b0}}, 1'b1} :
-      cfg_train_interval;
-  reg [N_BEAM-1:0] due_new;
-
-  always @* begin
-    for (b = 0; b < N_BEAM; b = b + 1) begin
-      due_new[b] = role_mast_valid[b] && settle_reg[2*b+1] && !blocked_reg[b] &&
-          (!windowed_reg[b] || (since_reg[b*CW+:CW] + 1'b1 >= interval));
-    end
-  end
-
+  // Request training windows
   wire window_skip;
 
   lsbf_ho_window #(
@@ -399,11 +329,11 @@ module lsbf_handover #(
       .frame_last      (frame_last),
       .active          (active_reg),
       .due_new         (due_new),
-      .first_window    (~windowed_reg),
+      .first_window    (~windowed),
       .train_busy      (train_busy),
       .cfg_train_offset(cfg_train_offset),
       .geo_delay       (geo_delay),
-      .slot            (slot_reg),
+      .slot            (slot),
       .treq_valid      (treq_valid),
       .treq_ready      (treq_ready),
       .treq_beam       (treq_beam),
@@ -585,83 +515,28 @@ module lsbf_handover #(
     end
   end
 
-  // Measure how far each direction has moved at a prediction
-  reg [UW:0] du;
-  reg [UW:0] dv;
-  reg [(UW+2)*N_BEAM-1:0] moved_now;
-  reg [(UW+2)*N_BEAM-1:0] step_moved_reg;
-  reg geo_seen_reg;
-
-  always @(posedge clk) begin
-    if (clear) begin
-      geo_seen_reg <= 1'b0;
-    end else begin
-      geo_seen_reg <= geo_valid;
-    end
-  end
-
-  always @* begin
-    for (b = 0; b < N_BEAM; b = b + 1) begin
-      du = {geo_u[b*UW+UW-1], geo_u[b*UW+:UW]} - {u_ref_reg[b*UW+UW-1], u_ref_reg[b*UW+:UW]};
-      dv = {geo_v[b*UW+UW-1], geo_v[b*UW+:UW]} - {v_ref_reg[b*UW+UW-1], v_ref_reg[b*UW+:UW]};
-      moved_now[b*(UW+2)+:UW+2] = {1'b0, du[UW] ? -du : du} + {1'b0, dv[UW] ? -dv : dv};
-    end
-  end
-
-  always @(posedge clk) begin
-    step_moved_reg <= moved_now;
-  end
-
-  // Ask for a re-steer in the next cycle when the move reaches a full step
-  reg [N_BEAM-1:0] resteer_now;
-
-  always @* begin
-    for (b = 0; b < N_BEAM; b = b + 1) begin
-      resteer_now[b] = geo_seen_reg && active_reg && role_mast_valid[b] && windowed_reg[b] &&
-          !assigned[b] && !train_busy[b] && !(treq_valid && treq_beam == b[BW-1:0]) &&
-          shadow_state[b*SW+:SW] == `LSBF_SHADOW_FREE &&
-          cfg_resteer_step != {`LSBF_HO_STEP_W{1'b0}} &&
-          step_moved_reg[b*(UW+2)+:UW+2] >= {{(UW + 2 - `LSBF_HO_STEP_W) {1'b0}}, cfg_resteer_step};
-    end
-  end
-
-  // Spot a training result as its shadow becomes ready
-  reg [N_BEAM-1:0] ready_seen_reg;
-  reg [N_BEAM-1:0] trained_ready;
-
-  always @* begin
-    for (b = 0; b < N_BEAM; b = b + 1) begin
-      trained_ready[b] = shadow_state[b*SW+:SW] == `LSBF_SHADOW_READY && !ready_seen_reg[b] &&
-          train_busy[b];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ready_seen_reg <= {N_BEAM{1'b0}};
-    end else begin
-      for (b = 0; b < N_BEAM; b = b + 1) begin
-        ready_seen_reg[b] <= shadow_state[b*SW+:SW] == `LSBF_SHADOW_READY;
-      end
-    end
-  end
-
-  // Restart the step from the direction of the newest window, result or re-steer
-  always @(posedge clk) begin
-    if (clear) begin
-      u_ref_reg   <= {(UW * N_BEAM) {1'b0}};
-      v_ref_reg   <= {(UW * N_BEAM) {1'b0}};
-      resteer_reg <= {N_BEAM{1'b0}};
-    end else begin
-      resteer_reg <= resteer_now;
-      for (b = 0; b < N_BEAM; b = b + 1) begin
-        if (resteer_now[b] || trained_ready[b] || (treq_take && treq_beam == b[BW-1:0])) begin
-          u_ref_reg[b*UW+:UW] <= geo_u[b*UW+:UW];
-          v_ref_reg[b*UW+:UW] <= geo_v[b*UW+:UW];
-        end
-      end
-    end
-  end
+  // Ask for re-steers as the directions move
+  lsbf_ho_resteer #(
+      .N_BEAM(N_BEAM)
+  ) u_resteer (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear),
+      .active          (active_reg),
+      .geo_valid       (geo_valid),
+      .geo_u           (geo_u),
+      .geo_v           (geo_v),
+      .role_mast_valid (role_mast_valid),
+      .assigned        (assigned),
+      .windowed        (windowed),
+      .shadow_state    (shadow_state),
+      .train_busy      (train_busy),
+      .treq_valid      (treq_valid),
+      .treq_take       (treq_take),
+      .treq_beam       (treq_beam),
+      .cfg_resteer_step(cfg_resteer_step),
+      .resteer_req     (resteer_req)
+  );
 
   // Pulse the events
 
@@ -679,7 +554,7 @@ module lsbf_handover #(
       ev_defer_alarm_reg <= defer_event && defer_limit_hit;
       ev_vel_alarm_reg   <= vel_turned;
       ev_skip_reg        <= window_skip;
-      ev_conflict_reg    <= (blocked_now & ~blocked_reg) != {N_BEAM{1'b0}};
+      ev_conflict_reg    <= (blocked_now & ~blocked) != {N_BEAM{1'b0}};
     end
   end
 
@@ -698,7 +573,7 @@ module lsbf_handover #(
           default: beam_status[2*b+:2] = `LSBF_HO_ROLE_SPARE;
         endcase
       end
-      beam_status[8+b]  = swapped_reg[b];
+      beam_status[8+b]  = swapped[b];
       beam_status[12+b] = role_mast_valid[b];
     end
   end
@@ -714,7 +589,7 @@ module lsbf_handover #(
     status_word[7]          = vel_alarm_reg;
     status_word[15:8]       = defer_cnt_reg;
     status_word[23:16]      = role_ahead_mast;
-    status_word[24+:N_BEAM] = blocked_reg;
+    status_word[24+:N_BEAM] = blocked;
     status_word[28]         = commit_pending_reg;
     status_word[29]         = geo_alarm;
   end
@@ -731,7 +606,6 @@ module lsbf_handover #(
   assign req_arg1            = {DW{1'b0}};
 
 
-  assign resteer_req         = resteer_reg;
   assign ho_discard          = discard_reg;
   assign beam_mast           = role_mast;
   assign beam_mast_valid     = role_mast_valid;
