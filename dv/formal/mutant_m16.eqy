@@ -12,6 +12,10 @@ read_verilog -sv ../../build/mutants/m16/rtl/lsbf_cmul_parts.v
 chparam -set A_W 16 -set B_W 18 lsbf_cmul_parts
 prep -top lsbf_cmul_parts
 
+# One partition for the module, to avoid a run per bit
+[collect *]
+group *
+
 [strategy sby]
 use sby
 depth 2
