@@ -168,10 +168,16 @@ Weaknesses
        would give the solver wrong data. The solver only reads a beam after
        its result is complete, and an assertion guards the case.
    * - Area
-     - The spreader (about 766,000 cells) and the four correlator lanes
+     - The spreader (about 998,000 cells) and the four correlator lanes
        (about 800,000 cells, mostly 192 element multipliers per lane) are
        each larger than the whole receive path, so layout will go unit by
-       unit.
+       unit. Recoding the coefficients into registered Booth digits grew
+       the spreader from 801,102 to 998,116 cells and the combiner from
+       501,410 to 690,767 (``make synth-unit``). The digit registers are
+       kept per product, and two of their bits are constant zero (the upper
+       half's top digit never selects twice the sample, and the lower
+       half's top digit is never negative), so 1,536 kept flip-flops in each
+       of the two units hold a constant.
    * - RAM-sized array in registers
      - The solves keep their vector store ``vec_reg`` (8,448 bits in the
        default build) in registers, outside the RAM wrappers, although it
@@ -245,7 +251,10 @@ Weaknesses
        clone, with other work on the same eight cores, it took 685 s, and
        the Verilator lint of the largest build ended last. The
        top-level tests take about half of the work and the fault recheck
-       about a third.
+       about a third. With the machine's load average near 80,
+       ``adapt_train``, ``nav_handover`` and ``rx_swap_timed`` at ``N_ELEM``
+       32 and ``N_TAP`` 5 ran past the 900 s wall-clock limit of one
+       simulation and failed, and at lower load they passed in 140 to 320 s.
    * - Synthesis timing
      - The full default build was synthesized once, before the timing
        fixes (``make synth``): 2.9 million cells, the layout estimate met
@@ -257,9 +266,11 @@ Weaknesses
        second attempt synthesized each top-level unit on its own at the
        default parameters after the fixes (``make synth-unit``, every data
        port at 250 ps). The ideal-clock slack is against 2,500 ps, and the
-       layout estimate includes the margin. Three units still miss with
-       ideal clocks, by 37.0 ps at worst, and four miss the layout estimate
-       within the margin, so each would still meet 2,500 ps by it. The
+       layout estimate includes the margin. One unit still misses with
+       ideal clocks, the correlator by 33.2 ps, and three miss the layout
+       estimate within the margin, so each would still meet 2,500 ps by it.
+       The solver, spreader and combiner rows were measured again after
+       their fixes, the others are from before them. The
        full design was not synthesized again, because the run after the
        coefficient copies ran out of memory at 11 GB, so the paths between
        units are timed only at the unit ports. Hold is not timed, and place
@@ -279,20 +290,21 @@ Weaknesses
             - -184
             - element sample line into the element products of all four lanes
           * - solver
-            - 428,260
-            - -37.0
-            - -116
-            - replayed CORDIC step of a Givens rotation, whose direction bit drives both rotations' adders
+            - 419,298
+            - +94.8
+            - +4
+            - square of the divider's first quotient
           * - spreader
-            - 801,102
-            - -29.6
-            - +6
-            - element coefficient register into two products' recoders
+            - 998,116
+            - +0.8
+            - -68
+            - calibration coefficient copy into its product (layout: the
+              transmit gain's carry-propagate add)
           * - combiner
-            - 501,410
-            - +38.6
-            - -11
-            - four-term sum of the complex multiplier
+            - 690,767
+            - +65.0
+            - +12
+            - shifted beam sum into its rounding and saturation
           * - generator
             - 61,111
             - +219.3

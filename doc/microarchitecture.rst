@@ -82,7 +82,10 @@ Units
    * - ``lsbf_irq``
      - interrupt status, enables, force
    * - ``lsbf_cmul``
-     - pipelined complex multiplier
+     - pipelined complex multiplier, ``b`` taken a cycle ahead of ``a``
+   * - ``lsbf_cmul_parts``
+     - the eight half-width partial products of a complex multiplier,
+       ``b`` recoded into radix-4 Booth digits before its register
    * - ``lsbf_cmul_copies``
      - pipelined complex multiplier that registers its own operands, one
        copy for each real product, used where a sample or a setting would
@@ -111,8 +114,13 @@ Units
    * - ``lsbf_geometry``, ``lsbf_nav_input``, ``lsbf_geo_*``
      - navigation records, mast table, extrapolation, range, direction,
        Doppler and rate
-   * - ``lsbf_handover``, ``lsbf_ho_*``
-     - roles, training windows, swaps, re-steering, handover commits
+   * - ``lsbf_handover``
+     - handover scheduler: decision, commits, swap and map requests,
+       alarms, events and status
+   * - ``lsbf_ho_roles``, ``lsbf_ho_decide``, ``lsbf_ho_window``,
+       ``lsbf_ho_progress``, ``lsbf_ho_resteer``
+     - roles, decision arithmetic, training windows, per-beam progress
+       and slot conflicts, re-steer requests
    * - ``lsbf_tracker``, ``lsbf_trk_mul``
      - per-beam acquisition and phase loop, NCO loads
    * - ``lsbf_regs_adapt``, ``lsbf_regs_nav``, ``lsbf_regs_ho``
@@ -126,6 +134,22 @@ from the register block. The copies carry the ``keep`` attribute so that
 synthesis does not merge them. A new ``GAIN`` or ``TX_CAL`` value still
 reaches every sample that the static-setting rule of the interface
 specification names.
+
+The coefficient products of the combiner and the spreader recode the
+coefficient into Booth digits in the register that holds it beside its
+multiplier, so that register drives digit selects and no recoder sits in the
+product stage. The combiner's multipliers stop at the partial products. Each
+beam's carry-save trees take four rows per term, so no stage holds a
+four-term carry-propagate sum. The real tree gets one more row, the constant
+``2 * N_ELEM * N_TAP``, which restores the ones that the inverted imaginary
+products lack. The trees take the stage that the multipliers gave up, so the
+combiner's latency is unchanged.
+
+The Givens and phase CORDICs of the solver choose each step's direction a
+cycle ahead and register it once for each of the step's two adders. The
+copies carry ``keep``, because the replayed directions of the real and
+imaginary rotations are equal and synthesis would otherwise merge them into
+one flop that drives four adders.
 
 Internal register bus
 ---------------------
