@@ -29,6 +29,8 @@ module lsbf_tx_element #(
   localparam P_W = `LSBF_TX_P_W;
   localparam PRODUCT_W = U_W + COEF_W + 1;
   localparam GAINED_W = P_W + MANT_W;
+  localparam GAINED_LOW_W = GAINED_W / 2;
+  localparam GAINED_HIGH_W = GAINED_W - GAINED_LOW_W;
   localparam SCALED_W = GAINED_W + 1;
   localparam SUM_W = GAINED_W + 3;
   localparam CAL_PROD_W = Z_W + CAL_W + 1;
@@ -152,8 +154,9 @@ module lsbf_tx_element #(
         reg [2*GAINED_W-1:0] level_2b;
         reg [2*GAINED_W-1:0] level_3;
         reg [2*GAINED_W-1:0] level_4;
-        reg [GAINED_W-1:0] sum_reg;
-        reg [GAINED_W-1:0] carry_reg;
+        reg [GAINED_LOW_W:0] low_reg;
+        reg [GAINED_HIGH_W-1:0] sum_high_reg;
+        reg [GAINED_HIGH_W-1:0] carry_high_reg;
         reg [GAINED_W-1:0] gained_reg;
         wire [SCALED_W-1:0] scaled;
         integer bit_index;
@@ -188,13 +191,18 @@ module lsbf_tx_element #(
         end
 
         always @(posedge clk) begin
-          sum_reg   <= level_4[GAINED_W-1:0];
-          carry_reg <= level_4[2*GAINED_W-1:GAINED_W];
+          low_reg <= {1'b0, level_4[GAINED_LOW_W-1:0]} +
+              {1'b0, level_4[GAINED_W+GAINED_LOW_W-1:GAINED_W]};
+          sum_high_reg <= level_4[GAINED_W-1:GAINED_LOW_W];
+          carry_high_reg <= level_4[2*GAINED_W-1:GAINED_W+GAINED_LOW_W];
         end
 
-        // Resolve the product
+        // Resolve the product, the low half added a stage early to keep each carry chain short
         always @(posedge clk) begin
-          gained_reg <= sum_reg + carry_reg;
+          gained_reg <= {
+            sum_high_reg + carry_high_reg + {{(GAINED_HIGH_W - 1) {1'b0}}, low_reg[GAINED_LOW_W]},
+            low_reg[GAINED_LOW_W-1:0]
+          };
         end
 
         // Shift into the beam sum, keeping one bit below the point for rounding
@@ -245,18 +253,24 @@ module lsbf_tx_element #(
     end
   end
 
-  // Calibrate, the sample and the coefficient registered next to each product
+  // Calibrate, the setting recoded beside the products after the sample is registered
+  reg  [       Z_W-1:0] z_sat_reg[0:1];
   wire [CAL_PROD_W-1:0] cal_re;
   wire [CAL_PROD_W-1:0] cal_im;
 
-  lsbf_cmul_copies #(
+  always @(posedge clk) begin
+    z_sat_reg[0] <= z_sat[0];
+    z_sat_reg[1] <= z_sat[1];
+  end
+
+  lsbf_cmul #(
       .A_W   (Z_W),
       .B_W   (CAL_W),
       .STAGES(3)
   ) u_cal (
       .clk (clk),
-      .a_re(z_sat[0]),
-      .a_im(z_sat[1]),
+      .a_re(z_sat_reg[0]),
+      .a_im(z_sat_reg[1]),
       .b_re(cal_i),
       .b_im(cal_q),
       .p_re(cal_re),

@@ -22,8 +22,9 @@ module lsbf_tx_rotator #(
   localparam PROD_W = SAMPLE_W + SINCOS_W + 1;
 
   // The map stage leaves v at position 2, and the operands must meet sin and
-  // cos in the cycle of position POS_TX_ROT.
-  localparam PAD = `LSBF_POS_TX_ROT - 2;
+  // cos in the cycle of position POS_TX_ROT. The multiplier takes sin and cos
+  // there and the samples a cycle later.
+  localparam PAD = `LSBF_POS_TX_ROT - 1;
 
   wire [CPLX_W*N_BEAM-1:0] v_late;
 
@@ -53,8 +54,8 @@ module lsbf_tx_rotator #(
       // The sine never reaches -2^17, so its negation fits.
       assign sin_used = tx_conj[b] ? -sin_in : sin_in;
 
-      // Multiply by (cos + j sin), the operands registered next to each product
-      lsbf_cmul_copies #(
+      // Multiply by (cos + j sin), sin and cos recoded next to the products
+      lsbf_cmul #(
           .A_W   (SAMPLE_W),
           .B_W   (SINCOS_W),
           .STAGES(3)
