@@ -201,12 +201,12 @@ Weaknesses
        (about 800,000 cells, mostly 192 element multipliers per lane) are
        each larger than the whole receive path, so layout will go unit by
        unit. Recoding the coefficients into registered Booth digits grew
-       the spreader from 801,102 to 998,116 cells and the combiner from
+       the spreader from 801,102 to 998,597 cells and the combiner from
        501,410 to 690,767 (``make synth-unit``). The digit registers are
        kept per product, and two of their bits are constant zero (the upper
        half's top digit never selects twice the sample, and the lower
-       half's top digit is never negative), so 1,536 kept flip-flops in each
-       of the two units hold a constant.
+       half's top digit is never negative), so 1,536 kept flip-flops in the
+       combiner and 1,696 in the spreader hold a constant.
    * - RAM-sized array in registers
      - The solves keep their vector store ``vec_reg`` (8,448 bits in the
        default build) in registers, outside the RAM wrappers, although it
@@ -326,11 +326,10 @@ Weaknesses
             - +4
             - square of the divider's first quotient
           * - spreader
-            - 998,116
-            - +0.8
-            - -68
-            - calibration coefficient copy into its product (layout: the
-              transmit gain's carry-propagate add)
+            - 998,597
+            - +65.8
+            - -13
+            - four-term sum of a coefficient product
           * - combiner
             - 690,767
             - +65.0

@@ -138,8 +138,8 @@ Units
    * - ``lsbf_regs_adapt``, ``lsbf_regs_nav``, ``lsbf_regs_ho``
      - register windows of the adaptive loop, navigation and handover
 
-The derotators, the ingest gain and the transmit calibration multiply
-through ``lsbf_cmul_copies``. Each operand copy drives the recoders of one
+The receive derotators and the ingest gain multiply through
+``lsbf_cmul_copies``. Each operand copy drives the recoders of one
 product only, and ``GAIN_I``, ``GAIN_Q``, ``TX_CAL_I`` and ``TX_CAL_Q`` reach
 their multipliers through a register inside the unit instead of straight
 from the register block. The copies carry the ``keep`` attribute so that
@@ -147,15 +147,16 @@ synthesis does not merge them. A new ``GAIN`` or ``TX_CAL`` value still
 reaches every sample that the static-setting rule of the interface
 specification names.
 
-The coefficient products of the combiner and the spreader recode the
-coefficient into Booth digits in the register that holds it beside its
-multiplier, so that register drives digit selects and no recoder sits in the
-product stage. The combiner's multipliers stop at the partial products. Each
-beam's carry-save trees take four rows per term, so no stage holds a
-four-term carry-propagate sum. The real tree gets one more row, the constant
-``2 * N_ELEM * N_TAP``, which restores the ones that the inverted imaginary
-products lack. The trees take the stage that the multipliers gave up, so the
-combiner's latency is unchanged.
+The coefficient products of the combiner and the spreader, the transmit
+pre-rotation and the transmit calibration recode their ``b`` operand
+(coefficient, sin and cos, ``TX_CAL``) into Booth digits in the register that
+holds it beside the products, so that register drives digit selects and no
+recoder sits in the product stage. The combiner's multipliers stop at the
+partial products. Each beam's carry-save trees take four rows per term, so no
+stage holds a four-term carry-propagate sum. The real tree gets one more row,
+the constant ``2 * N_ELEM * N_TAP``, which restores the ones that the inverted
+imaginary products lack. The trees take the stage that the multipliers gave
+up, so the combiner's latency is unchanged.
 
 The Givens and phase CORDICs of the solver choose each step's direction a
 cycle ahead and register it once for each of the step's two adders. The
