@@ -31,7 +31,7 @@ CONTROL_FILES = ["lsbf_sequencer.v", "lsbf_beam_state.v", "lsbf_timebase.v", "ls
                  "lsbf_axil_slave.v", "lsbf_irq.v"]
 DATA_FILES = ["lsbf_ingest.v", "lsbf_ingest_lane.v", "lsbf_coef_bank.v", "lsbf_combiner.v",
               "lsbf_csa_tree.v", "lsbf_cmul.v", "lsbf_nco.v", "lsbf_rotator.v", "lsbf_beam_out.v",
-              "lsbf_cordic.v"]
+              "lsbf_cordic.v", "lsbf_cmul_parts.v"]
 
 # Units added after the first draw: control files, then data files
 UNITS = {
@@ -50,7 +50,8 @@ UNITS = {
     "geometry": (["lsbf_nav_input.v", "lsbf_regs_nav.v"],
                  ["lsbf_geometry.v", "lsbf_geo_extrap.v", "lsbf_geo_range.v", "lsbf_geo_beam.v",
                   "lsbf_geo_mul.v", "lsbf_geo_mul_share.v", "lsbf_geo_round.v"]),
-    "handover": (["lsbf_handover.v", "lsbf_ho_roles.v", "lsbf_regs_ho.v"],
+    "handover": (["lsbf_handover.v", "lsbf_ho_roles.v", "lsbf_regs_ho.v", "lsbf_ho_progress.v",
+                  "lsbf_ho_resteer.v"],
                  ["lsbf_ho_decide.v", "lsbf_ho_window.v"]),
     "tracker": (["lsbf_tracker.v"], ["lsbf_trk_mul.v"]),
     "registers": (["lsbf_regs_adapt.v"], ["lsbf_regs_adapt.v"]),

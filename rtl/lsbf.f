@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/lsbf_delay.v
+rtl/lsbf_cmul_parts.v
 rtl/lsbf_cmul.v
 rtl/lsbf_cmul_copies.v
 rtl/lsbf_cordic.v
@@ -59,6 +60,8 @@ rtl/lsbf_geometry.v
 rtl/lsbf_ho_decide.v
 rtl/lsbf_ho_window.v
 rtl/lsbf_ho_roles.v
+rtl/lsbf_ho_progress.v
+rtl/lsbf_ho_resteer.v
 rtl/lsbf_handover.v
 rtl/lsbf_trk_mul.v
 rtl/lsbf_tracker.v
