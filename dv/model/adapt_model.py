@@ -34,6 +34,8 @@ FS = 400.0e6
 F_REF = 28.0e9
 
 MANT_MAX = (1 << (MANT_W - 1)) - 1
+W_EXP_MIN = -128
+W_EXP_MAX = 127
 
 
 def signed(value, bits):
@@ -93,9 +95,18 @@ def loading(load, snap_energy, n_elem):
 
 
 def mvdr(r, h, d):
-    """u = (R + dI)^-1 h, q = h^H u, w = u / q. Returns (w, q)."""
+    """u = (R + dI)^-1 h, q = h^H u, w = u / q. Returns (w, q). A zero channel
+    vector gives q = 0 and no weights, and a singular R + dI gives neither."""
     n = r.shape[0]
-    u = np.linalg.solve(r + d * np.eye(n), h)
+    h = np.asarray(h, dtype=complex)
+    if not np.any(h):
+        return None, 0.0
+    loaded = r + d * np.eye(n)
+    try:
+        np.linalg.cholesky(loaded)
+    except np.linalg.LinAlgError:
+        return None, None
+    u = np.linalg.solve(loaded, h)
     q = np.vdot(h, u).real
     return u / q, q
 
@@ -121,17 +132,55 @@ def output_sinr_db(w, r_signal, r_interference):
     return 10.0 * np.log10(max(signal, 1e-300) / rest)
 
 
+def w_exp_range(w):
+    """Shared exponents that put the largest part of w between 2^20 and 2^22,
+    widened by the solver's error bound."""
+    peak = max(np.max(np.abs(np.real(w))), np.max(np.abs(np.imag(w))))
+    low = int(np.ceil(np.log2(peak * (1 - 2.0 ** -10)) - 22))
+    high = int(np.floor(np.log2(peak * (1 + 2.0 ** -10)) - 20))
+    return low, high
+
+
+def unrepresentable(w, q, d):
+    """Whether a result that is not weak must fall back (True), must not (False) or
+    may do either (None), from the fallback causes other than weak training."""
+    if q is None:
+        return True, "singular loaded covariance"
+    if q <= 0:
+        return True, "non-positive h^H u"
+    low, high = w_exp_range(w)
+    if high < W_EXP_MIN or low > W_EXP_MAX:
+        return True, "W_EXP %d to %d out of range" % (low, high)
+    if low < W_EXP_MIN or high > W_EXP_MAX:
+        return None, "W_EXP %d to %d at the edge of its range" % (low, high)
+
+    # Without loading an ill-conditioned covariance may overflow the solves
+    if d == 0:
+        return None, "no loading"
+    return False, "representable"
+
+
 def solve_scenario(n_elem, load, q_thresh, e_ref, snap_energy, h, snapshots):
-    """Float64 view of one solver run: weights, h^H u, loading and the weak test."""
+    """Float64 view of one solver run: weights, h^H u, loading, the weak test and
+    the other fallback causes."""
     r = covariance(snapshots)
     d = loading(load, snap_energy, n_elem)
     w, q = mvdr(r, h, d)
+
+    # A singular covariance gives no h^H u, so the weak test cannot find it weak
+    if q is None:
+        weak, margin = False, np.inf
+    else:
+        weak, margin = bool(weak_test(q, q_thresh, e_ref)), weak_margin(q, q_thresh, e_ref)
+    fallback, cause = unrepresentable(w, q, d)
     return {
         "w": w,
         "q": q,
         "d": d,
-        "weak": bool(weak_test(q, q_thresh, e_ref)),
-        "margin": weak_margin(q, q_thresh, e_ref),
+        "weak": weak,
+        "margin": margin,
+        "unrepresentable": fallback,
+        "cause": cause,
     }
 
 
@@ -901,8 +950,12 @@ class AdaptChecker:
                       "%d (float64 h^H u margin %.3g)" % (sol["weak"], sol["margin"]), weak)
         elif weak and not fallback:
             self.fail(event.cycle, "%s TRAIN_STAT.FALLBACK" % label, 1, fallback)
-        elif fallback and not weak and sol["q"] > 0:
-            self.fail(event.cycle, "%s TRAIN_STAT.FALLBACK" % label, "0 (not weak)", fallback)
+        elif not weak and not fallback and sol["unrepresentable"] is True:
+            self.fail(event.cycle, "%s TRAIN_STAT.FALLBACK" % label,
+                      "1 (%s)" % sol["cause"], fallback)
+        elif fallback and not weak and sol["unrepresentable"] is False:
+            self.fail(event.cycle, "%s TRAIN_STAT.FALLBACK" % label,
+                      "0 (not weak, %s)" % sol["cause"], fallback)
         elif fallback and w_exp != 0:
             self.fail(event.cycle, "%s TRAIN_STAT.W_EXP on fallback" % label, 0, w_exp)
         else:
@@ -949,6 +1002,11 @@ class AdaptChecker:
             self.fail(-1, "%s weight mantissa range" % label, "2^20 to 2^22", peak)
         w = (mant[:, 0] + 1j * mant[:, 1]) * 2.0 ** w_exp
         ref = window.solution["w"]
+        if ref is None:
+            self.fail(-1, "%s weights" % label, "none (%s)" % window.solution["cause"],
+                      "adaptive weights")
+            window.weights = None
+            return
         error = np.linalg.norm(w - ref) / np.linalg.norm(ref)
         print("check: adapt: %s weight error %.2e against float64 MVDR (bound %.2e)" % (
             label, error, 2.0 ** -10))
@@ -1017,7 +1075,7 @@ class AdaptChecker:
         fallback = stat is not None and stat >> 10 & 1
         steer_mode = regs.beams[beam]["TRAIN_CFG"] >> 25 & 1
         weights = getattr(window, "weights", None)
-        if fallback or steer_mode:
+        if fallback or steer_mode or window.solution["w"] is None:
             w = steer / n_elem
         elif weights is not None:
             w = weights
@@ -1158,6 +1216,10 @@ class AdaptChecker:
 
         # Float64 MVDR of the window on the same element streams
         w = window.solution["w"]
+        if w is None:
+            self.fail(-1, label, "float64 MVDR weights of the window",
+                      "none (%s)" % window.solution["cause"])
+            return
         taps = window.taps / 2.0 ** 16
         f_sig = np.einsum("tke,ek->te", xs, taps)
         f_all = np.einsum("tke,ek->te", xt, taps)

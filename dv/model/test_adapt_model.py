@@ -37,6 +37,99 @@ def test_covariance_trace_is_snap_energy_over_64():
     assert abs(np.trace(am.covariance(rows)).real - energy / 64) < 1e-6 * energy
 
 
+def silent_element_rows(rng, n, silent):
+    rows = rng.integers(-3000, 3000, size=(64, n)) + 1j * rng.integers(-3000, 3000, size=(64, n))
+    rows[:, silent] = 0
+    return rows
+
+
+def solver_stat(solution, stat):
+    """Failures of the TRAIN_STAT check for one read of the solver's result."""
+    failures = []
+    checker = type("Stub", (), {})()
+    checker.fail = lambda cycle, what, expected, seen: failures.append((what, expected, seen))
+    checker.tally = type("Tally", (), {"ok": lambda self: None})()
+    window = type("Window", (), {})()
+    window.solution = solution
+    event = type("Event", (), {})()
+    event.data, event.cycle = stat, 0
+    am.AdaptChecker.check_solver_stat(checker, window, event, "beam 0")
+    return failures
+
+
+def test_unloaded_silent_element_falls_back_without_weak():
+    rng = np.random.default_rng(3)
+    n = 16
+    rows = silent_element_rows(rng, n, 2)
+    energy = int(np.sum(np.abs(rows) ** 2))
+    h = rng.normal(size=n) + 1j * rng.normal(size=n)
+    h[2] = 0
+
+    # Without loading there is no h^H u, so the highest threshold cannot make it weak
+    for q_thresh in (0x1000, 0xFFFF):
+        sol = am.solve_scenario(n, 0, q_thresh, energy // 64, energy, h, rows)
+        assert sol["w"] is None and sol["q"] is None
+        assert sol["weak"] is False
+        assert sol["unrepresentable"] is True
+    assert solver_stat(sol, 1 << 10) == []
+    assert len(solver_stat(sol, 0)) == 1
+    assert len(solver_stat(sol, 3 << 9)) == 1
+    assert len(solver_stat(sol, 1 << 10 | 5 << 24)) == 1
+
+    # Loading at its reset value makes the same covariance solvable
+    sol = am.solve_scenario(n, am.LOAD_RESET, 0x1000, energy // 64, energy, h, rows)
+    assert sol["q"] > 0 and abs(np.vdot(sol["w"], h) - 1) < 1e-9
+    assert sol["unrepresentable"] is False
+    assert len(solver_stat(sol, 1 << 10)) == 1
+
+
+def test_unloaded_full_rank_may_fall_back():
+    rng = np.random.default_rng(4)
+    n = 8
+    rows = rng.integers(-3000, 3000, size=(64, n)) + 1j * rng.integers(-3000, 3000, size=(64, n))
+    energy = int(np.sum(np.abs(rows) ** 2))
+    h = 100.0 * (rng.normal(size=n) + 1j * rng.normal(size=n))
+    sol = am.solve_scenario(n, 0, 0x0010, 1, energy, h, rows)
+    assert sol["q"] > 0 and not sol["weak"]
+    assert sol["unrepresentable"] is None
+    w_exp = (am.w_exp_range(sol["w"])[0] & 0xFF) << 24
+    assert solver_stat(sol, w_exp) == []
+    assert solver_stat(sol, 1 << 10) == []
+
+
+def test_zero_channel_vector_with_zero_energy():
+    n = 4
+    rows = np.zeros((64, n), dtype=complex)
+    h = np.zeros(n, dtype=complex)
+    sol = am.solve_scenario(n, am.LOAD_RESET, 0x1000, 1000, 0, h, rows)
+    assert sol["q"] == 0 and sol["weak"] is True
+    assert solver_stat(sol, 3 << 9) == []
+    assert len(solver_stat(sol, 1 << 10)) == 1
+    sol = am.solve_scenario(n, am.LOAD_RESET, 0, 1000, 0, h, rows)
+    assert sol["weak"] is False and sol["unrepresentable"] is True
+    assert solver_stat(sol, 1 << 10) == []
+    assert len(solver_stat(sol, 0)) == 1
+
+    # Energy at 0 with a channel vector leaves the covariance singular
+    h[0] = 1
+    sol = am.solve_scenario(n, am.LOAD_RESET, 0xFFFF, 1000, 0, h, rows)
+    assert sol["q"] is None and sol["weak"] is False and sol["unrepresentable"] is True
+
+
+def test_w_exp_out_of_range_falls_back():
+    rng = np.random.default_rng(5)
+    n = 8
+    rows = rng.integers(-3000, 3000, size=(64, n)) + 1j * rng.integers(-3000, 3000, size=(64, n))
+    energy = int(np.sum(np.abs(rows) ** 2))
+    full = np.full(n, am.MANT_MAX)
+    for h_exp, expected in ((127, True), (-128, False)):
+        h = am.from_mantissas(full, -full, h_exp)
+        sol = am.solve_scenario(n, am.LOAD_RESET, 0, 1, energy, h, rows)
+        assert not sol["weak"]
+        assert sol["unrepresentable"] is expected, sol["cause"]
+    assert solver_stat(sol, 1 << 10) != []
+
+
 def test_lagrange_taps():
     assert am.lagrange_taps_exact(0, 3) == [0, 65536, 0]
     assert am.lagrange_taps_exact(0, 2) == [32768, 32768]

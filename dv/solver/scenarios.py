@@ -397,6 +397,8 @@ def judge(scn, data, result):
     tag = "scenario %3d %-21s N=%-2d" % (scn["index"], scn["kind"], n)
     border = abs(ref["margin"]) < WEAK_BORDER
     if result["fallback"]:
+        if not result["weak"] and ref["unrepresentable"] is not False:
+            return True, "%s fallback as allowed (%s)" % (tag, ref["cause"]), None
         if not ref["weak"] and not border:
             return False, "%s fallback (weak %d), float64 h^H u is %.3g above the threshold" % (
                 tag, result["weak"], ref["margin"]), None
@@ -406,6 +408,9 @@ def judge(scn, data, result):
     if ref["weak"] and not border:
         return False, "%s adaptive weights where the float64 weak test says weak (margin %.3g)" % (
             tag, ref["margin"]), None
+    if ref["unrepresentable"] is True:
+        return False, "%s adaptive weights where the solver must fall back (%s)" % (
+            tag, ref["cause"]), None
     sinr_ref = am.output_sinr_db(ref["w"], data["r_signal"], data["r_rest"])
     sinr_hw = am.output_sinr_db(result["vector"], data["r_signal"], data["r_rest"])
     diff = sinr_hw - sinr_ref
@@ -470,8 +475,10 @@ def self_result(scn, data):
     h = am.from_mantissas(data["h_i"], data["h_q"], data["h_exp"])
     ref = am.solve_scenario(scn["n_elem"], scn["load"], scn["q_thresh"], data["e_ref"],
                             data["snap_energy"], h, data["snapshots"])
+    if ref["weak"] or ref["unrepresentable"] is True:
+        return {"fallback": True, "weak": ref["weak"], "start": 0, "done": 0, "vector": None}
     w_i, w_q, w_exp = am.to_mantissas(ref["w"])
-    return {"fallback": ref["weak"], "weak": ref["weak"], "start": 0, "done": 0,
+    return {"fallback": False, "weak": False, "start": 0, "done": 0,
             "vector": am.from_mantissas(w_i, w_q, w_exp)}
 
 
