@@ -27,11 +27,6 @@ Failing tests kept in the suite
        rms), and at closest approach 2 cm. At 1 ms frames the same bias
        gives 1.6 Hz rms. The loop as specified cannot meet the target with
        this bias and frame length, so the case stays a known failure.
-   * - ``cov_fallback_unloaded`` (top level)
-     - With ``LOAD`` at 0 and one element silent, the solver falls back as
-       the specification requires for a zero diagonal, but the reference
-       model stops with a singular matrix instead of predicting the
-       fallback.
    * - ``low_load`` at ``N_ELEM`` 32 (solver testbench)
      - At ``LOAD`` of 2^-12 with three 31 dB interferers the weight error
        reaches 2^-9.7 against the 2^-10 bound. The specification states
@@ -91,9 +86,9 @@ coverage script finds them in the source and names them in its output
      - 95.2% (1,403 of 1,473)
      - 95.2% (1,555 of 1,633)
 
-These figures come from 82 passed top-level tests of the default build (the
-known failure ``cov_fallback_unloaded`` adds nothing) and the 24 scheduler
-and tracker testbench cases of ``dv/vl/coverage.list``. One run of the
+These figures come from 82 passed top-level tests of the default build
+(``cov_fallback_unloaded``, then a known failure, added nothing) and the 24
+scheduler and tracker testbench cases of ``dv/vl/coverage.list``. One run of the
 coverage script (the one ``make coverage`` runs) took 74 of the top-level
 tests and the testbench cases. The other eight entries (``adapt_phase``
 320 to 323, ``ctl_shadow_gen``, ``tx_beam_selects``) came into the test
@@ -114,8 +109,11 @@ clamps of the scheduler.
 Of the 26 cover points, 23 are hit. ``make coverage`` therefore fails on
 three solver fallback causes: ``E = 0`` and ``W_EXP`` out of range, which only
 the solver's testbench reaches and which does not run in Verilator, and the
-zero diagonal without loading, whose test ``cov_fallback_unloaded`` is a
-known failure of the reference model, so its run is not merged.
+zero diagonal without loading, whose test ``cov_fallback_unloaded`` was a
+known failure of the reference model when these figures were measured, so
+its run was not merged. The model now predicts that fallback and the test
+passes in the simulator, so its hit counts, but no coverage run has merged it
+yet.
 
 ``lsbf_spreader.v`` holds only structure, and ``lsbf_ram_sp.v`` keeps its
 statements in the branch of a generate that uses registers instead of a
@@ -149,6 +147,16 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Solver results without loading
+     - With ``LOAD`` at 0 the interface specification gives no accuracy
+       bound and no measure of an ill-conditioned covariance. The reference
+       model therefore accepts a fallback with ``WEAK`` at 0 for every such
+       result that is not weak, and requires one only where the covariance
+       is singular in float64. Weights reported without loading are still
+       held to the 2^-10 bound, and ``WEAK`` to the border of 2^-9, which the
+       specification does not promise there. Only ``cov_fallback_unloaded``
+       trains without loading at the top level, and its covariance is
+       singular.
    * - Channel vector off the correlation peak
      - When the mast arrives between two lags, ``h`` and ``phi_meas1`` are
        taken on the slope of the training sequence's correlation. The

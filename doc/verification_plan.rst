@@ -599,8 +599,8 @@ late when it is refused as late.
        ``E = 0``, a zero diagonal or overflow with ``LOAD = 0``, and
        ``W_EXP`` out of range
      - ``cov_fallback_weak``, ``nav_handover`` (``q = 0``),
-       ``cov_fallback_unloaded`` (a known failure, so its hit is not
-       counted); ``E = 0`` and ``W_EXP`` out of range are reached only by
+       ``cov_fallback_unloaded`` (a zero diagonal, which counts now that the
+       test passes); ``E = 0`` and ``W_EXP`` out of range are reached only by
        the solver testbench (``fallback``), which does not run in Verilator
 
 The scheduler and the tracker cannot issue a late command: the scheduler
