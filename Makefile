@@ -18,7 +18,7 @@ LINT_small = -GN_ELEM=4 -GN_BEAM=1 -GN_TAP=1 -GN_MAST=16
 LINT_large = -GN_ELEM=32 -GN_BEAM=4 -GN_TAP=5 -GN_MAST=256
 LINT_BUILDS = default small large
 
-.PHONY: all lint test test-long elab synth synth-unit model-test units sinr sinr-full mutants mutants-find clean mutants-ci formal mutants-eqy \
+.PHONY: all lint test test-long elab synth synth-unit model-test units sinr sinr-full mutants mutants-find clean formal mutants-eqy \
 	$(addprefix lint-,$(LINT_BUILDS))
 
 all: lint test elab
@@ -98,8 +98,6 @@ mutants:
 	$(PYTHON) dv/mutants.py check --jobs $(JOBS) --build $(BUILD)/mutants \
 	  --sim "$(SIM_RUN)" --sim-build "$(SIM_BUILD)" --rinit "$(SIM_RINIT)" \
 	  --unit-rinit "$(call rinit_of,{module})"
-
-mutants-ci: mutants
 
 # Equivalence proofs of the rows named, one after another
 EQY_MUTANTS ?= m16 m31 m36

@@ -56,7 +56,7 @@ arithmetic, and the register header for software is `lsbf_regs.h`.
 
 | Command | What it does |
 |---|---|
-| `make -k -j$(nproc) lint test elab mutants-ci` | the test command, run by `.ci/run`: lint of three builds, the model's own tests, the unit testbenches, 24 of the SINR scenarios, every top-level test against the reference model, structural checks, and every caught deliberate fault against its catching test, all on make's job slots |
+| `make -k -j$(nproc) lint test elab coverage formal mutants` | the test command, run by `.ci/run`: lint of three builds, the model's own tests, the unit testbenches, 24 of the SINR scenarios, every top-level test against the reference model, structural checks, line and branch coverage with the cover points, the formal proofs, and every row of the fault table, all on make's job slots |
 | `make test TESTS="name ..."` | selected top-level tests (a name, or name:seed for one entry), with the model's tests, the unit benches and the SINR subset in the same pool |
 | `make units` | every case of the unit testbenches of the solver, correlator, generator, spreader, geometry predictor, scheduler and tracker, in one pool (`python3 dv/units.py --bench corr` runs one bench) |
 | `make sinr-full` | all 200 SINR scenarios against a float64 MVDR, outside CI |
