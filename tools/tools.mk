@@ -15,6 +15,14 @@ ELAB_RUN = gatesyn lint --top lsbf_top --rules chip --no-latches $(foreach macro
 
 # Synthesis script and command
 SYNTH_RUN = gatesyn tools/synth.tcl
+# Timing of the top level stitched from the unit netlists
+SYNTH_TIME = gatesyn tools/synth_time.tcl
 
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
 SYNTH_SUMMARY = python3 tools/synth_summary.py
+
+# Place and route: the stock flow with the router in place of OpenROAD, and the sign-off report
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile OPENROAD_EXE=/usr/local/bin/laypnr
+PNR_REPORT = laypnr -exit
+# Equivalence of a routed netlist with its RTL
+EQUIV_RUN = python3 tools/equiv.py

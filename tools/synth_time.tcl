@@ -1,0 +1,109 @@
+# Timing of the top level stitched from its unit netlists
+# Arguments: top, SDC, output folder, top-level netlist, unit netlists
+
+set top [lindex $argv 0]
+set sdc_file [lindex $argv 1]
+set out_dir [lindex $argv 2]
+set top_netlist [lindex $argv 3]
+set unit_netlists [lrange $argv 4 end]
+set threads [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 4}]
+
+source [file join [file dirname [info script]] synth_libs.tcl]
+
+# Name the unit modules by their netlists
+set unit_modules {}
+foreach netlist $unit_netlists { lappend unit_modules [file rootname [file tail $netlist]] }
+
+# Find the unit instances and drop the parameters that their black boxes were written with
+set handle [open $top_netlist r]
+set text [read $handle]
+close $handle
+set units {}
+set lines {}
+foreach line [split $text "\n"] {
+    if {[regexp {^(\s*)(lsbf_\w+)\s+#\(.*\)\s+(\S+)\s+\($} $line -> indent module instance]} {
+        set line "$indent$module $instance ("
+    }
+    if {[regexp {^\s*(lsbf_\w+)\s+(\S+)\s+\($} $line -> module instance]
+        && [lsearch -exact $unit_modules $module] >= 0} {
+        lappend units $instance $module
+    }
+    lappend lines $line
+}
+set stitched $out_dir/${top}_stitched.v
+set handle [open $stitched w]
+puts -nonewline $handle [join $lines "\n"]
+close $handle
+if {[llength $units] / 2 != [llength $unit_modules]} {
+    error "synth: the top-level netlist instantiates [expr {[llength $units] / 2}] of [llength $unit_modules] units"
+}
+
+# Read and link the netlists as written
+puts "synth: reading [llength $cell_libs] cell libraries and [llength $macro_libs] macro libraries"
+read_liberty -dont_use $dont_use $cell_libs
+read_liberty $macro_libs
+set_thread_count $threads
+puts "synth: linking $top from [expr {[llength $unit_netlists] + 1}] netlists"
+read_verilog $stitched {*}$unit_netlists
+set_flatten_separator /
+link_design -as_written $top
+read_sdc $sdc_file
+
+# Report the whole design against the clock itself, without the margin synthesis was built with
+set_clock_uncertainty -setup 0 [get_clocks clk]
+puts "synth: results"
+report_results
+report_worst_slack -max -digits 1
+report_tns -digits 1
+report_design_area
+
+# Sort the timing endpoints by unit
+set endpoints {}
+foreach pin [all_registers -data_pins] { lappend endpoints $pin }
+foreach cell [get_cells -hierarchical -filter "is_macro == true"] {
+    foreach pin [get_pins -of_objects $cell -filter "direction == input"] { lappend endpoints $pin }
+}
+foreach {instance module} $units { set unit_pins($instance) {} }
+set top_pins {}
+foreach pin $endpoints {
+    set instance [lindex [split [get_full_name $pin] "/"] 0]
+    if {[info exists unit_pins($instance)]} {
+        lappend unit_pins($instance) $pin
+    } else {
+        lappend top_pins $pin
+    }
+}
+foreach port [all_outputs] { lappend top_pins $port }
+set unit_pins(top) $top_pins
+lappend units top $top
+
+# Report setup slack per unit, by endpoint
+foreach {instance module} $units {
+    set pins $unit_pins($instance)
+    set worst none
+    set total 0.0
+    set failing 0
+    foreach pin $pins {
+        set slack [get_property $pin slack_max]
+        if {$slack > 1e29} { continue }
+        if {$worst eq "none" || $slack < $worst} { set worst $slack }
+        if {$slack < 0} {
+            set total [expr {$total + $slack}]
+            incr failing
+        }
+    }
+    puts [format "synth: unit %s module %s endpoints %d setup_wns %s setup_tns %.1f failing %d" \
+        $instance $module [llength $pins] $worst $total $failing]
+    if {[llength $pins] > 0} {
+        puts "synth: unit $instance setup path"
+        report_checks -path_delay max -to $pins -digits 1
+    }
+}
+
+# Report every failing endpoint and the worst paths of the design
+puts "synth: failing endpoints"
+report_checks -path_delay max -group_path_count 100000 -slack_max 0 -format end -digits 1
+puts "synth: critical paths"
+report_checks -path_delay max -group_path_count 10 -format end -digits 1
+report_checks -path_count 1 -digits 1
+puts "synth: done"
