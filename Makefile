@@ -18,7 +18,7 @@ LINT_small = -GN_ELEM=4 -GN_BEAM=1 -GN_TAP=1 -GN_MAST=16
 LINT_large = -GN_ELEM=32 -GN_BEAM=4 -GN_TAP=5 -GN_MAST=256
 LINT_BUILDS = default small large
 
-.PHONY: all lint test test-long elab synth synth-unit model-test units sinr sinr-full mutants clean mutants-ci formal mutants-eqy \
+.PHONY: all lint test test-long elab synth synth-unit pnr gates model-test units sinr sinr-full mutants clean mutants-ci formal mutants-eqy \
 	$(addprefix lint-,$(LINT_BUILDS))
 
 all: lint test elab
@@ -66,10 +66,42 @@ elab:
 	$(ELAB_RUN) -f $(RTL_LIST) -f $(MACRO_LIST)
 	@echo "elab: passed"
 
+# Whole design, unit by unit: each top-level unit is synthesized on its own at the build's sizes,
+# the top level around them with the units as black boxes, and the stitched netlist is timed whole
+SYNTH_SIZE ?= N_ELEM=16 N_BEAM=4 N_TAP=3 N_MAST=64
+SYNTH_JOBS ?= 2
+SYNTH_THREADS ?= 2
+SYNTH_DIR = $(BUILD)/synth
+# Largest first, so that the longest runs start first
+SYNTH_UNITS = lsbf_correlator lsbf_spreader lsbf_combiner lsbf_solver lsbf_coef_bank lsbf_geometry \
+	lsbf_ingest lsbf_coef_gen lsbf_sequencer lsbf_rotator lsbf_tracker lsbf_handover lsbf_timebase \
+	lsbf_beam_out lsbf_beam_state lsbf_train_manual lsbf_axil_slave lsbf_regs lsbf_regs_adapt \
+	lsbf_regs_nav lsbf_regs_ho
+space = $(empty) $(empty)
+comma = ,
+RTL_SOURCES = $(filter-out +incdir+%,$(shell cat $(RTL_LIST))) $(wildcard rtl/*.vh)
+
 synth:
-	mkdir -p $(BUILD)/synth
-	$(SYNTH_RUN) lsbf_top $(RTL_LIST) syn/lsbf_synth.sdc $(BUILD)/synth 2>&1 | tee $(BUILD)/synth/synth.log
-	$(SYNTH_SUMMARY) $(BUILD)/synth/synth.log
+	$(MAKE) -j$(SYNTH_JOBS) $(SYNTH_DIR)/timing.log
+	$(SYNTH_SUMMARY) $(SYNTH_DIR)
+
+$(SYNTH_DIR)/%/done: $(RTL_SOURCES) syn/lsbf.sdc syn/lsbf_unit.sdc
+	mkdir -p $(@D)
+	@echo "synth: $* at $(SYNTH_SIZE)"
+	SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH_RUN) $* $(RTL_LIST) syn/lsbf_unit.sdc $(@D) $(SYNTH_SIZE) > $(@D)/synth.log 2>&1
+	touch $@
+
+$(SYNTH_DIR)/lsbf_top/done: $(RTL_SOURCES) syn/lsbf.sdc syn/lsbf_synth.sdc
+	mkdir -p $(@D)
+	@echo "synth: top level at $(SYNTH_SIZE), units as black boxes"
+	SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH_RUN) lsbf_top $(RTL_LIST) syn/lsbf_synth.sdc $(@D) $(SYNTH_SIZE) $(SYNTH_UNITS) > $(@D)/synth.log 2>&1
+	touch $@
+
+$(SYNTH_DIR)/timing.log: $(foreach unit,$(SYNTH_UNITS) lsbf_top,$(SYNTH_DIR)/$(unit)/done)
+	@echo "synth: timing the stitched netlist"
+	SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH_TIME) lsbf_top syn/lsbf_synth.sdc $(SYNTH_DIR) $(SYNTH_DIR)/lsbf_top/lsbf_top.v \
+	  $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/$(unit)/$(unit).v) > $@.part 2>&1
+	mv $@.part $@
 
 # One unit on its own at its default parameters, for example UNIT=lsbf_correlator
 UNIT ?= lsbf_timebase
@@ -77,7 +109,57 @@ UNIT ?= lsbf_timebase
 synth-unit:
 	mkdir -p $(BUILD)/synth-$(UNIT)
 	$(SYNTH_RUN) $(UNIT) $(RTL_LIST) syn/lsbf_unit.sdc $(BUILD)/synth-$(UNIT) 2>&1 | tee $(BUILD)/synth-$(UNIT)/synth.log
-	$(SYNTH_SUMMARY) $(BUILD)/synth-$(UNIT)/synth.log
+	$(SYNTH_SUMMARY) --unit $(BUILD)/synth-$(UNIT)/synth.log
+
+# Layout of each top-level unit on its own, outside CI: the units under about 40,000 cells at
+# the default sizes, the larger ones at a reduced size. Each is synthesized, placed and routed at
+# both corners, reported and proved equal to its RTL.
+PNR_DIR = $(BUILD)/pnr
+PNR_JOBS ?= 2
+PNR_CORES ?= 2
+PNR_DEFAULT = lsbf_timebase lsbf_handover lsbf_beam_out lsbf_beam_state lsbf_train_manual \
+	lsbf_axil_slave lsbf_regs_ho lsbf_regs_nav lsbf_regs_adapt lsbf_regs lsbf_tracker lsbf_rotator \
+	lsbf_sequencer
+PNR_REDUCED = lsbf_coef_bank lsbf_ingest lsbf_combiner lsbf_spreader lsbf_coef_gen lsbf_geometry \
+	lsbf_correlator lsbf_solver
+PNR_REDUCED_SIZE ?= N_ELEM=4 N_BEAM=1 N_TAP=1 N_MAST=16
+PNR_UNITS ?= $(PNR_DEFAULT) $(PNR_REDUCED)
+pnr_size = $(if $(filter $(1),$(PNR_REDUCED)),$(PNR_REDUCED_SIZE),$(SYNTH_SIZE))
+
+pnr:
+	-$(MAKE) -k -j$(PNR_JOBS) $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/equiv.log)
+	$(PYTHON) syn/pnr_summary.py $(PNR_DIR) $(foreach unit,$(PNR_UNITS),$(unit):$(subst $(space),$(comma),$(call pnr_size,$(unit))))
+
+$(PNR_DIR)/%/synth/done: $(RTL_SOURCES) syn/lsbf_pnr.sdc syn/lsbf_unit.sdc
+	rm -rf $(@D)
+	mkdir -p $(@D)
+	@echo "pnr: synthesizing $* at $(call pnr_size,$*)"
+	SYNTH_THREADS=$(PNR_CORES) SYNTH_STAGES=$(@D)/stages $(SYNTH_RUN) $* $(RTL_LIST) syn/lsbf_unit.sdc $(@D) \
+	  $(call pnr_size,$*) > $(@D)/synth.log 2>&1
+	touch $@
+
+$(PNR_DIR)/%/layout.done: $(PNR_DIR)/%/synth/done syn/config.mk syn/lsbf_pnr.sdc
+	rm -rf $(PNR_DIR)/$*/flow
+	mkdir -p $(PNR_DIR)/$*/flow
+	@echo "pnr: placing and routing $*"
+	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) \
+	  NUM_CORES=$(PNR_CORES) PNR_TOP=$* PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$*.v) \
+	  PNR_MACROS="$$(grep -o '^ *fake[a-z0-9_]* ' $(PNR_DIR)/$*/synth/$*.v | sort -u | xargs)" \
+	  finish > $(PNR_DIR)/$*/layout.log 2>&1
+	touch $@
+
+$(PNR_DIR)/%/report.log: $(PNR_DIR)/%/layout.done syn/pnr_report.tcl
+	@echo "pnr: reporting $*"
+	PNR_TOP=$* PNR_RESULTS=$(abspath $(PNR_DIR)/$*/flow/results/asap7/$*/base) PNR_OUT=$(abspath $(PNR_DIR)/$*) \
+	  PNR_MACROS="$$(grep -o '^ *fake[a-z0-9_]* ' $(PNR_DIR)/$*/synth/$*.v | sort -u | xargs)" \
+	  $(PNR_REPORT) syn/pnr_report.tcl > $@.part 2>&1
+	mv $@.part $@
+
+$(PNR_DIR)/%/equiv.log: $(PNR_DIR)/%/report.log
+	@echo "pnr: proving $* equal to its RTL"
+	$(EQUIV_RUN) --top $* --rtl $(RTL_LIST) --netlist $(PNR_DIR)/$*/$*.v --stages $(PNR_DIR)/$*/synth/stages \
+	  --out $(PNR_DIR)/$*/equiv --threads $(PNR_CORES) $(call pnr_size,$*) > $@.part 2>&1; \
+	  status=$$?; mv $@.part $@; exit $$status
 
 # Quick tests tried in order on each deliberate fault until one fails
 MUTANT_TESTS ?= rx_latency rx_swap_timed ctl_timed ctl_shadow ctl_regs ctl_rst_rx rx_skew rx_interferer rx_random ctl_tsload ctl_same_ts rx_sweep adapt_train tx_random nav_mast_pass adapt_regs nav_handover adapt_resteer adapt_skip adapt_slots tx_timed nav_records

@@ -1,0 +1,30 @@
+# Landshut-BF layout of one unit in ASAP7
+# PNR_TOP, PNR_NETLIST and PNR_MACROS come from the make target
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)
+
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))lsbf_pnr.sdc
+
+# Both corners, timed and repaired together
+export CORNER = WC
+export CORNERS = WC BC
+
+# RAM macros of the wrappers that the netlist uses
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.65
+
+# Repair hold at the fast corner with a little room
+export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 0
