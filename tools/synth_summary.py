@@ -1,87 +1,158 @@
 #!/usr/bin/env python3
-"""Synthesis log summary"""
+"""Synthesis summary of the stitched top level or of one unit"""
 
+import os
 import re
 import sys
 
 MEMORY_LIMIT = 4096
+SHOWN_ENDPOINTS = 200
+
+RESULTS = re.compile(r"^synth: results\ncells (\d+)\nregisters (\d+)\narea ([0-9.]+)\nworst slack (\S+)\n"
+                     r"total negative slack (\S+)\ncpu ([0-9.]+) s\npeak memory (\d+) MB$", re.M)
+ESTIMATE = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([0-9.]+); "
+                      r"the clock of (\d+) ps is (met|missed) (?:with|by) (-?[0-9.]+) ps")
+UNIT = re.compile(r"synth: unit (\S+) module (\S+) endpoints (\d+) setup_wns (\S+) setup_tns (\S+) "
+                  r"failing (\d+)")
+ENDPOINT = re.compile(r"Endpoint (\S+), slack (-?[0-9.]+), from (\S+)")
+OWN_LINES = (
+    r"synth: reading \d+ cell libraries and \d+ macro libraries",
+    r"synth: reading \d+ sources, top \S+ .*",
+    r"synth: linking \S+ from \d+ netlists",
+    r"synth: synthesizing",
+    r"synth: results",
+    r"synth: unit \S+ setup path",
+    r"synth: failing endpoints",
+    r"synth: critical paths",
+    r"synth: done",
+    UNIT.pattern,
+)
 
 
-def module_stats(text):
-    """Cells, registers, macros and area of each module in the cell report."""
-    stats = {}
-    for block in re.split(r"^=== ", text, flags=re.M)[1:]:
-        name, _, body = block.partition(" ===")
-        total = re.search(r"^\s*(\d+)\s+([0-9.]+) cells$", body, re.M)
-        if not total:
-            continue
-        registers = sum(int(count) for count, cell in
-                        re.findall(r"^\s*(\d+)\s+[0-9.]+\s+(\S*DFF\S*)$", body, re.M))
-        macros = sum(int(count) for count, cell in
-                     re.findall(r"^\s*(\d+)\s+[0-9.]+\s+(fake\S+)$", body, re.M))
-        stats[name.strip()] = (int(total.group(1)), registers, macros, float(total.group(2)))
-    return stats
-
-
-def main():
-    path = sys.argv[1]
+def read(path):
+    if not os.path.exists(path):
+        raise ValueError(f"{path} is missing")
     with open(path) as handle:
-        text = handle.read()
+        return handle.read()
 
-    # Find the whole-design figures
-    results = re.search(r"^cells (\d+)\nregisters (\d+)\narea ([0-9.]+)\nworst slack (\S+)\n"
-                        r"total negative slack (\S+)", text, re.M)
-    estimate = re.search(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([0-9.]+); "
-                         r"the clock of (\d+) ps is (met|missed) (?:with|by) (-?[0-9.]+) ps", text)
-    hold = re.search(r"^synth: hold slack\n(.+)$", text, re.M)
-    units = re.findall(r"^synth: unit (\S+) module (\S+) endpoints (\d+) setup_wns (\S+) "
-                       r"setup_tns (\S+)$", text, re.M)
-    worst_paths = text.split("synth: critical paths", 1)[-1]
-    start = re.search(r"^Startpoint ([^\s,]+)", worst_paths, re.M)
-    end = re.search(r"^Endpoint (\S+), slack", worst_paths, re.M)
-    stats = module_stats(text)
-    if not (results and estimate and hold and units and start and end and stats and "synth: critical paths" in text
-            and "synth: done" in text):
-        print("synth: the log lacks a timing, area or unit report, so the run cannot be judged")
-        return 1
 
-    cells, registers, area, worst, total = results.groups()
+def check_lines(path, text):
+    """Every line of the scripts' own must be understood."""
+    for line in text.splitlines():
+        if line.startswith("synth:") and not any(re.fullmatch(p, line) for p in OWN_LINES):
+            raise ValueError(f"{path}: unparsed line '{line}'")
+    for section in ("synth: results", "synth: critical paths", "synth: done"):
+        if section not in text:
+            raise ValueError(f"{path}: no '{section}' section")
+
+
+def unit_figures(path):
+    """Cells, registers, area, own ideal-clock slack and layout estimate of one synthesis run."""
+    text = read(path)
+    check_lines(path, text)
+    results = RESULTS.search(text)
+    estimate = ESTIMATE.search(text)
+    if not (results and estimate):
+        raise ValueError(f"{path}: no results or no layout estimate")
+    cells, registers, area, worst, total, cpu, memory = results.groups()
     _, _, _, period, verdict, margin = estimate.groups()
     estimate_slack = float(margin) if verdict == "met" else -abs(float(margin))
-    print(f"synth: {cells} cells, {registers} registers, area {float(area):.0f} um2")
-    print(f"synth: layout estimate at {period} ps: slack {estimate_slack:+.1f} ps")
-    print(f"synth: ideal clocks, no buffering: worst setup slack {float(worst):+.1f} ps, "
-          f"total negative slack {float(total):.1f} ps")
-    print(f"synth: hold: {hold.group(1)}")
+    arrays = [(module, array, int(bits)) for module, array, bits in
+              re.findall(r"^(lsbf_\w+) (\S+): .*= (\d+) bits", text, re.M) if int(bits) > MEMORY_LIMIT]
+    return {"cells": int(cells), "registers": int(registers), "area": float(area),
+            "worst": worst, "estimate": estimate_slack, "period": period, "cpu": float(cpu),
+            "memory": int(memory), "arrays": arrays}
+
+
+def show_arrays(figures):
+    for module, array, bits in figures["arrays"]:
+        print(f"synth: {module} {array} holds {bits} bits in registers, past the "
+              f"{MEMORY_LIMIT}-bit limit of the RAM wrappers")
+
+
+def one_unit(path):
+    figures = unit_figures(path)
+    text = read(path)
+    paths = text.split("synth: critical paths", 1)[1]
+    start = re.search(r"^Startpoint ([^\s,]+)", paths, re.M)
+    end = re.search(r"^Endpoint (\S+), slack", paths, re.M)
+    if not (start and end):
+        raise ValueError(f"{path}: no critical path")
+    print(f"synth: {figures['cells']} cells, {figures['registers']} registers, area {figures['area']:.0f} um2")
+    print(f"synth: layout estimate at {figures['period']} ps with the setup margin: "
+          f"slack {figures['estimate']:+.1f} ps")
+    print(f"synth: ideal clocks, no buffering, against the clock itself: worst setup slack "
+          f"{float(figures['worst']):+.1f} ps")
     print(f"synth: critical path {start.group(1)} -> {end.group(1)}")
+    show_arrays(figures)
+    return 0
+
+
+def stitched(folder):
+    timing_path = os.path.join(folder, "timing.log")
+    text = read(timing_path)
+    check_lines(timing_path, text)
+    results = RESULTS.search(text)
+    units = [UNIT.fullmatch(line) for line in text.splitlines() if line.startswith("synth: unit ")
+             and "setup path" not in line]
+    failing = text.split("synth: failing endpoints", 1)
+    if not (results and units and len(failing) == 2):
+        raise ValueError(f"{timing_path}: no results, unit slacks or failing endpoints")
+    failing = failing[1].split("synth: critical paths", 1)[0]
+    endpoints = [ENDPOINT.fullmatch(line.strip()) for line in failing.splitlines() if line.startswith("Endpoint")]
+    cells, registers, area, worst, total, cpu, memory = results.groups()
+
+    # Gather the unit runs
+    figures = {}
+    for match in units:
+        instance, module = match.group(1), match.group(2)
+        figures[module] = unit_figures(os.path.join(folder, module, "synth.log"))
+    top = unit_figures(os.path.join(folder, "lsbf_top", "synth.log"))
+    runs = list(figures.values()) + [top]
+    print(f"synth: stitched netlist {int(cells):,} cells, {int(registers):,} registers, "
+          f"area {float(area):.0f} um2")
+    print(f"synth: ideal clocks at the slow corner against the clock itself: worst setup slack "
+          f"{float(worst):+.1f} ps, total negative slack {float(total):.1f} ps, "
+          f"{len(endpoints)} failing endpoints")
+    print(f"synth: largest unit run {max(run['memory'] for run in runs)} MB, "
+          f"{sum(run['cpu'] for run in runs):.0f} s of CPU in all; stitched timing {memory} MB, {cpu} s")
 
     # Tabulate the units
-    print(f"synth: {'unit':<16}{'cells':>10}{'registers':>11}{'macros':>8}{'area um2':>11}"
-          f"{'setup WNS ps':>14}{'setup TNS ps':>14}")
-    missing = []
-    for instance, module, count, unit_worst, unit_total in units:
-        if module not in stats:
-            missing.append(module)
-            continue
-        unit_cells, unit_registers, unit_macros, unit_area = stats[module]
+    print(f"synth: {'unit':<16}{'cells':>10}{'registers':>11}{'area um2':>11}{'alone est':>11}"
+          f"{'WNS ps':>10}{'TNS ps':>12}{'failing':>9}")
+    for match in units:
+        instance, module, count, unit_worst, unit_total, unit_failing = match.groups()
+        run = top if instance == "top" else figures[module]
         shown = "none" if unit_worst == "none" else f"{float(unit_worst):+.1f}"
-        print(f"synth: {instance:<16}{unit_cells:>10}{unit_registers:>11}{unit_macros:>8}"
-              f"{unit_area:>11.0f}{shown:>14}{float(unit_total):>14.1f}")
-    if missing:
-        print(f"synth: no cell report for {' '.join(missing)}, so the run cannot be judged")
-        return 1
+        print(f"synth: {instance:<16}{run['cells']:>10}{run['registers']:>11}{run['area']:>11.0f}"
+              f"{run['estimate']:>+11.0f}{shown:>10}{float(unit_total):>12.1f}{int(unit_failing):>9}")
 
-    # Name the arrays built from registers past the wrapper's limit
-    for module, array, bits in re.findall(r"^(lsbf_\w+) (\S+): .*= (\d+) bits", text, re.M):
-        if int(bits) > MEMORY_LIMIT:
-            print(f"synth: {module} {array} holds {bits} bits in registers, past the "
-                  f"{MEMORY_LIMIT}-bit limit of the RAM wrappers")
+    # Name every failing endpoint
+    if None in endpoints:
+        raise ValueError(f"{timing_path}: unparsed failing endpoint")
+    for match in endpoints[:SHOWN_ENDPOINTS]:
+        end, slack, start = match.groups()
+        print(f"synth: failing {slack:>8} ps  {start} -> {end}")
+    if len(endpoints) > SHOWN_ENDPOINTS:
+        print(f"synth: {len(endpoints) - SHOWN_ENDPOINTS} more failing endpoints in {timing_path}")
+    for run in runs:
+        show_arrays(run)
 
-    if estimate_slack < 0:
-        print("synth: FAILED, the layout estimate misses 400 MHz")
+    if float(worst) < 0:
+        print("synth: FAILED, the stitched netlist misses the clock with ideal clocks")
         return 1
     print("synth: passed")
     return 0
+
+
+def main():
+    try:
+        if sys.argv[1] == "--unit":
+            return one_unit(sys.argv[2])
+        return stitched(sys.argv[1])
+    except ValueError as error:
+        print(f"synth: {error}, so the run cannot be judged")
+        return 1
 
 
 if __name__ == "__main__":

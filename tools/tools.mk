@@ -26,3 +26,5 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile
 PNR_REPORT = laypnr -exit
 # Equivalence of a routed netlist with its RTL
 EQUIV_RUN = python3 tools/equiv.py
+# A synthesized netlist in the simulator: cell models without their timing
+SIM_GATES = -nospecify
