@@ -161,6 +161,34 @@ $(PNR_DIR)/%/equiv.log: $(PNR_DIR)/%/report.log
 	  --out $(PNR_DIR)/$*/equiv --threads $(PNR_CORES) $(call pnr_size,$*) > $@.part 2>&1; \
 	  status=$$?; mv $@.part $@; exit $$status
 
+# Gate-level simulation of the synthesized top level at a reduced size, outside CI: one listed
+# top-level test with the reference model's check, then reset from unknown state. The kit's cell
+# models run without their timing.
+GATES_SIZE ?= N_ELEM=4 N_BEAM=1 N_TAP=1 N_MAST=16
+GATES_TEST ?= ctl_regs:118
+GATES_DIR = $(BUILD)/gates
+GATES_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gates: $(GATES_DIR)/synth/done
+	printf '%s\n' +incdir+rtl $(GATES_DIR)/synth/lsbf_top.v $(GATES_CELLS) "-f $(MACRO_LIST)" > $(GATES_DIR)/gates.f
+	grep -v sva.f $(TB_LIST) > $(GATES_DIR)/tb.f
+	$(PYTHON) dv/run_tests.py --jobs 1 --build $(GATES_DIR)/tests --sim "$(SIM_RUN) $(SIM_GATES)" --rinit "" \
+	  --rtl $(GATES_DIR)/gates.f --tb $(GATES_DIR)/tb.f $(GATES_TEST)
+	@echo "gates: reset from unknown state"
+	$(SIM_RUN) $(SIM_GATES) -f $(GATES_DIR)/gates.f dv/gates/tb_lsbf_reset_x.sv --top tb_lsbf_reset_x \
+	  $(foreach item,$(GATES_SIZE),-G $(item)) > $(GATES_DIR)/reset_x.log 2>&1; status=$$?; \
+	  grep '^reset_x' $(GATES_DIR)/reset_x.log; exit $$status
+	@echo "gates: passed"
+
+$(GATES_DIR)/synth/done: $(RTL_SOURCES) syn/lsbf.sdc syn/lsbf_synth.sdc
+	rm -rf $(@D)
+	mkdir -p $(@D)
+	@echo "gates: synthesizing lsbf_top at $(GATES_SIZE)"
+	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_STAGES=$(@D)/stages $(SYNTH_RUN) lsbf_top $(RTL_LIST) syn/lsbf_synth.sdc $(@D) \
+	  $(GATES_SIZE) > $(@D)/synth.log 2>&1
+	touch $@
+
 # Quick tests tried in order on each deliberate fault until one fails
 MUTANT_TESTS ?= rx_latency rx_swap_timed ctl_timed ctl_shadow ctl_regs ctl_rst_rx rx_skew rx_interferer rx_random ctl_tsload ctl_same_ts rx_sweep adapt_train tx_random nav_mast_pass adapt_regs nav_handover adapt_resteer adapt_skip adapt_slots tx_timed nav_records
 
