@@ -163,7 +163,8 @@ $(PNR_DIR)/%/equiv.log: $(PNR_DIR)/%/report.log
 
 # Gate-level simulation of the synthesized top level at a reduced size, outside CI: one listed
 # top-level test with the reference model's check, then reset from unknown state. The kit's cell
-# models run without their timing.
+# models run without their timing. The netlist gets the build's sizes as parameters, only so that
+# the testbench's parameter overrides find them.
 GATES_SIZE ?= N_ELEM=4 N_BEAM=1 N_TAP=1 N_MAST=16
 GATES_TEST ?= ctl_regs:118
 GATES_DIR = $(BUILD)/gates
@@ -171,7 +172,10 @@ GATES_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 gates: $(GATES_DIR)/synth/done
-	printf '%s\n' +incdir+rtl $(GATES_DIR)/synth/lsbf_top.v $(GATES_CELLS) "-f $(MACRO_LIST)" > $(GATES_DIR)/gates.f
+	awk -v sizes="$(GATES_SIZE)" '{ print } !done && /\);$$/ { count = split(sizes, items, " "); \
+	  for (i = 1; i <= count; i++) { split(items[i], pair, "="); print "  parameter " pair[1] " = " pair[2] ";" } \
+	  done = 1 }' $(GATES_DIR)/synth/lsbf_top.v > $(GATES_DIR)/lsbf_top.v
+	printf '%s\n' +incdir+rtl $(GATES_DIR)/lsbf_top.v $(GATES_CELLS) "-f $(MACRO_LIST)" > $(GATES_DIR)/gates.f
 	grep -v sva.f $(TB_LIST) > $(GATES_DIR)/tb.f
 	$(PYTHON) dv/run_tests.py --jobs 1 --build $(GATES_DIR)/tests --sim "$(SIM_RUN) $(SIM_GATES)" --rinit "" \
 	  --rtl $(GATES_DIR)/gates.f --tb $(GATES_DIR)/tb.f $(GATES_TEST)
