@@ -117,19 +117,27 @@ def stitched(folder):
     print(f"synth: largest unit run {max(run['memory'] for run in runs)} MB, "
           f"{sum(run['cpu'] for run in runs):.0f} s of CPU in all; stitched timing {memory} MB, {cpu} s")
 
-    # Tabulate the units
-    print(f"synth: {'unit':<16}{'cells':>10}{'registers':>11}{'area um2':>11}{'alone est':>11}"
-          f"{'WNS ps':>10}{'TNS ps':>12}{'failing':>9}")
+    # Tabulate the units, with the paths between units apart from those inside one
+    if None in endpoints:
+        raise ValueError(f"{timing_path}: unparsed failing endpoint")
+    crossing = {}
+    for match in endpoints:
+        end, slack, start = match.groups()
+        end_unit = end.split("/")[0] if "/" in end else "top"
+        start_unit = start.split("/")[0] if "/" in start else "top"
+        if start_unit != end_unit:
+            crossing[end_unit] = crossing.get(end_unit, 0) + 1
+    print(f"synth: {'unit':<16}{'cells':>10}{'registers':>11}{'area um2':>11}{'alone est':>10}"
+          f"{'alone WNS':>10}{'WNS ps':>10}{'TNS ps':>12}{'failing':>9}{'crossing':>9}")
     for match in units:
         instance, module, count, unit_worst, unit_total, unit_failing = match.groups()
         run = top if instance == "top" else figures[module]
         shown = "none" if unit_worst == "none" else f"{float(unit_worst):+.1f}"
         print(f"synth: {instance:<16}{run['cells']:>10}{run['registers']:>11}{run['area']:>11.0f}"
-              f"{run['estimate']:>+11.0f}{shown:>10}{float(unit_total):>12.1f}{int(unit_failing):>9}")
+              f"{run['estimate']:>+10.0f}{float(run['worst']):>+10.1f}{shown:>10}{float(unit_total):>12.1f}"
+              f"{int(unit_failing):>9}{crossing.get(instance, 0):>9}")
 
     # Name every failing endpoint
-    if None in endpoints:
-        raise ValueError(f"{timing_path}: unparsed failing endpoint")
     for match in endpoints[:SHOWN_ENDPOINTS]:
         end, slack, start = match.groups()
         print(f"synth: failing {slack:>8} ps  {start} -> {end}")
