@@ -12,8 +12,8 @@ RESULTS = re.compile(r"^synth: results\ncells (\d+)\nregisters (\d+)\narea ([0-9
                      r"total negative slack (\S+)\ncpu ([0-9.]+) s\npeak memory (\d+) MB$", re.M)
 ESTIMATE = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([0-9.]+); "
                       r"the clock of (\d+) ps is (met|missed) (?:with|by) (-?[0-9.]+) ps")
-UNIT = re.compile(r"synth: unit (\S+) module (\S+) endpoints (\d+) setup_wns (\S+) setup_tns (\S+) "
-                  r"failing (\d+)")
+UNIT = re.compile(r"synth: unit (\S+) module (\S+) endpoints (\d+)")
+UNIT_PATH = re.compile(r"^synth: unit (\S+) setup path\n(?:(?:Note|Warning): .*\n)*Endpoint \S+, slack (-?[0-9.]+)$", re.M)
 ENDPOINT = re.compile(r"Endpoint (\S+), slack (-?[0-9.]+), from (\S+)")
 OWN_LINES = (
     r"synth: reading \d+ cell libraries and \d+ macro libraries",
@@ -95,6 +95,8 @@ def stitched(folder):
     results = RESULTS.search(text)
     units = [UNIT.fullmatch(line) for line in text.splitlines() if line.startswith("synth: unit ")
              and "setup path" not in line]
+    if None in units:
+        raise ValueError(f"{timing_path}: unparsed unit line")
     failing = text.split("synth: failing endpoints", 1)
     if not (results and units and len(failing) == 2):
         raise ValueError(f"{timing_path}: no results, unit slacks or failing endpoints")
@@ -106,7 +108,8 @@ def stitched(folder):
     figures = {}
     for match in units:
         instance, module = match.group(1), match.group(2)
-        figures[module] = unit_figures(os.path.join(folder, module, "synth.log"))
+        if instance != "top":
+            figures[module] = unit_figures(os.path.join(folder, module, "synth.log"))
     top = unit_figures(os.path.join(folder, "lsbf_top", "synth.log"))
     runs = list(figures.values()) + [top]
     print(f"synth: stitched netlist {int(cells):,} cells, {int(registers):,} registers, "
@@ -117,25 +120,34 @@ def stitched(folder):
     print(f"synth: largest unit run {max(run['memory'] for run in runs)} MB, "
           f"{sum(run['cpu'] for run in runs):.0f} s of CPU in all; stitched timing {memory} MB, {cpu} s")
 
-    # Tabulate the units, with the paths between units apart from those inside one
+    # Sum the failing endpoints by unit, with the paths between units apart from those inside one
     if None in endpoints:
         raise ValueError(f"{timing_path}: unparsed failing endpoint")
-    crossing = {}
+    worst_by_unit = dict(UNIT_PATH.findall(text))
+    instances = {match.group(1) for match in units}
+    failing_by_unit = {}
     for match in endpoints:
         end, slack, start = match.groups()
         end_unit = end.split("/")[0] if "/" in end else "top"
         start_unit = start.split("/")[0] if "/" in start else "top"
-        if start_unit != end_unit:
-            crossing[end_unit] = crossing.get(end_unit, 0) + 1
+        if end_unit not in instances:
+            end_unit = "top"
+        if start_unit not in instances:
+            start_unit = "top"
+        count, total, crossing = failing_by_unit.get(end_unit, (0, 0.0, 0))
+        failing_by_unit[end_unit] = (count + 1, total + float(slack), crossing + (start_unit != end_unit))
     print(f"synth: {'unit':<16}{'cells':>10}{'registers':>11}{'area um2':>11}{'alone est':>10}"
           f"{'alone WNS':>10}{'WNS ps':>10}{'TNS ps':>12}{'failing':>9}{'crossing':>9}")
     for match in units:
-        instance, module, count, unit_worst, unit_total, unit_failing = match.groups()
+        instance, module, count = match.groups()
         run = top if instance == "top" else figures[module]
-        shown = "none" if unit_worst == "none" else f"{float(unit_worst):+.1f}"
+        if int(count) and instance not in worst_by_unit:
+            raise ValueError(f"{timing_path}: no setup path of {instance}")
+        shown = f"{float(worst_by_unit[instance]):+.1f}" if instance in worst_by_unit else "none"
+        failed, total, crossing = failing_by_unit.get(instance, (0, 0.0, 0))
         print(f"synth: {instance:<16}{run['cells']:>10}{run['registers']:>11}{run['area']:>11.0f}"
-              f"{run['estimate']:>+10.0f}{float(run['worst']):>+10.1f}{shown:>10}{float(unit_total):>12.1f}"
-              f"{int(unit_failing):>9}{crossing.get(instance, 0):>9}")
+              f"{run['estimate']:>+10.0f}{float(run['worst']):>+10.1f}{shown:>10}{total:>12.1f}"
+              f"{failed:>9}{crossing:>9}")
 
     # Name every failing endpoint
     for match in endpoints[:SHOWN_ENDPOINTS]:

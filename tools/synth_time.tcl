@@ -77,27 +77,15 @@ foreach port [all_outputs] { lappend top_pins $port }
 set unit_pins(top) $top_pins
 lappend units top $top
 
-# Report setup slack per unit, by endpoint
+# Report the worst setup path of each unit; the summary sums the failing endpoints by unit
 foreach {instance module} $units {
     set pins $unit_pins($instance)
-    set worst none
-    set total 0.0
-    set failing 0
-    foreach pin $pins {
-        set slack [get_property $pin slack_max]
-        if {$slack > 1e29} { continue }
-        if {$worst eq "none" || $slack < $worst} { set worst $slack }
-        if {$slack < 0} {
-            set total [expr {$total + $slack}]
-            incr failing
-        }
-    }
-    puts [format "synth: unit %s module %s endpoints %d setup_wns %s setup_tns %.1f failing %d" \
-        $instance $module [llength $pins] $worst $total $failing]
+    puts [format "synth: unit %s module %s endpoints %d" $instance $module [llength $pins]]
     if {[llength $pins] > 0} {
         puts "synth: unit $instance setup path"
         report_checks -path_delay max -to $pins -digits 1
     }
+    unset unit_pins($instance)
 }
 
 # Report every failing endpoint and the worst paths of the design
