@@ -130,6 +130,9 @@ pnr:
 	-$(MAKE) -k -j$(PNR_JOBS) $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/equiv.log)
 	$(PYTHON) syn/pnr_summary.py $(PNR_DIR) $(foreach unit,$(PNR_UNITS),$(unit):$(subst $(space),$(comma),$(call pnr_size,$(unit))))
 
+# Keep each unit's steps, so that a later call only redoes what changed
+.PRECIOUS: $(PNR_DIR)/%/synth/done $(PNR_DIR)/%/layout.done $(PNR_DIR)/%/report.log
+
 $(PNR_DIR)/%/synth/done: $(RTL_SOURCES) syn/lsbf_pnr.sdc syn/lsbf_unit.sdc
 	rm -rf $(@D)
 	mkdir -p $(@D)
