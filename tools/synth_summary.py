@@ -12,8 +12,7 @@ RESULTS = re.compile(r"^synth: results\ncells (\d+)\nregisters (\d+)\narea ([0-9
                      r"total negative slack (\S+)\ncpu ([0-9.]+) s\npeak memory (\d+) MB$", re.M)
 ESTIMATE = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([0-9.]+); "
                       r"the clock of (\d+) ps is (met|missed) (?:with|by) (-?[0-9.]+) ps")
-UNIT = re.compile(r"synth: unit (\S+) module (\S+) endpoints (\d+)")
-UNIT_PATH = re.compile(r"^synth: unit (\S+) setup path\n(?:(?:Note|Warning): .*\n)*Endpoint \S+, slack (-?[0-9.]+)$", re.M)
+UNIT = re.compile(r"synth: unit (\S+) module (\S+)")
 ENDPOINT = re.compile(r"Endpoint (\S+), slack (-?[0-9.]+), from (\S+)")
 OWN_LINES = (
     r"synth: reading \d+ cell libraries and \d+ macro libraries",
@@ -21,8 +20,7 @@ OWN_LINES = (
     r"synth: linking \S+ from \d+ netlists",
     r"synth: synthesizing",
     r"synth: results",
-    r"synth: unit \S+ setup path",
-    r"synth: failing endpoints",
+    r"synth: endpoints",
     r"synth: critical paths",
     r"synth: done",
     UNIT.pattern,
@@ -93,69 +91,72 @@ def stitched(folder):
     text = read(timing_path)
     check_lines(timing_path, text)
     results = RESULTS.search(text)
-    units = [UNIT.fullmatch(line) for line in text.splitlines() if line.startswith("synth: unit ")
-             and "setup path" not in line]
+    units = [UNIT.fullmatch(line) for line in text.splitlines() if line.startswith("synth: unit ")]
+    listing = text.split("synth: endpoints", 1)
     if None in units:
         raise ValueError(f"{timing_path}: unparsed unit line")
-    failing = text.split("synth: failing endpoints", 1)
-    if not (results and units and len(failing) == 2):
-        raise ValueError(f"{timing_path}: no results, unit slacks or failing endpoints")
-    failing = failing[1].split("synth: critical paths", 1)[0]
-    endpoints = [ENDPOINT.fullmatch(line.strip()) for line in failing.splitlines() if line.startswith("Endpoint")]
+    if not (results and units and len(listing) == 2 and "synth: critical paths" in listing[1]):
+        raise ValueError(f"{timing_path}: no results, units or endpoint list")
+    listing = listing[1].split("synth: critical paths", 1)[0]
+    endpoints = [ENDPOINT.fullmatch(line.strip()) for line in listing.splitlines() if line.startswith("Endpoint")]
+    if not endpoints or None in endpoints:
+        raise ValueError(f"{timing_path}: unparsed or empty endpoint list")
     cells, registers, area, worst, total, cpu, memory = results.groups()
 
     # Gather the unit runs
     figures = {}
     for match in units:
-        instance, module = match.group(1), match.group(2)
-        if instance != "top":
-            figures[module] = unit_figures(os.path.join(folder, module, "synth.log"))
-    top = unit_figures(os.path.join(folder, "lsbf_top", "synth.log"))
-    runs = list(figures.values()) + [top]
+        instance, module = match.groups()
+        figures[instance] = unit_figures(os.path.join(folder, module, "synth.log"))
+    figures["top"] = unit_figures(os.path.join(folder, "lsbf_top", "synth.log"))
     print(f"synth: stitched netlist {int(cells):,} cells, {int(registers):,} registers, "
           f"area {float(area):.0f} um2")
-    print(f"synth: ideal clocks at the slow corner against the clock itself: worst setup slack "
-          f"{float(worst):+.1f} ps, total negative slack {float(total):.1f} ps, "
-          f"{len(endpoints)} failing endpoints")
-    print(f"synth: largest unit run {max(run['memory'] for run in runs)} MB, "
-          f"{sum(run['cpu'] for run in runs):.0f} s of CPU in all; stitched timing {memory} MB, {cpu} s")
 
-    # Sum the failing endpoints by unit, with the paths between units apart from those inside one
-    if None in endpoints:
-        raise ValueError(f"{timing_path}: unparsed failing endpoint")
-    worst_by_unit = dict(UNIT_PATH.findall(text))
-    instances = {match.group(1) for match in units}
-    failing_by_unit = {}
+    # Sort the endpoints by unit, with the paths between units apart from those inside one
+    def unit_of(name):
+        prefix = name.split("/", 1)[0]
+        return prefix if "/" in name and prefix in figures else "top"
+
+    by_unit = {instance: {"count": 0, "worst": None, "path": "", "total": 0.0, "failing": 0, "crossing": 0}
+               for instance in figures}
+    failing = []
     for match in endpoints:
         end, slack, start = match.groups()
-        end_unit = end.split("/")[0] if "/" in end else "top"
-        start_unit = start.split("/")[0] if "/" in start else "top"
-        if end_unit not in instances:
-            end_unit = "top"
-        if start_unit not in instances:
-            start_unit = "top"
-        count, total, crossing = failing_by_unit.get(end_unit, (0, 0.0, 0))
-        failing_by_unit[end_unit] = (count + 1, total + float(slack), crossing + (start_unit != end_unit))
+        slack = float(slack)
+        unit = by_unit[unit_of(end)]
+        unit["count"] += 1
+        if unit["worst"] is None or slack < unit["worst"]:
+            unit["worst"] = slack
+            unit["path"] = f"{start} -> {end}"
+        if slack < 0:
+            unit["total"] += slack
+            unit["failing"] += 1
+            unit["crossing"] += unit_of(start) != unit_of(end)
+            failing.append((slack, start, end))
+    print(f"synth: ideal clocks at the slow corner against the clock itself: worst setup slack "
+          f"{float(worst):+.1f} ps, total negative slack {float(total):.1f} ps, "
+          f"{len(failing)} of {len(endpoints)} endpoints failing")
+    print(f"synth: largest unit run {max(run['memory'] for run in figures.values())} MB, "
+          f"{sum(run['cpu'] for run in figures.values()):.0f} s of CPU in all; "
+          f"stitched timing {memory} MB, {cpu} s")
+
+    # Tabulate the units
     print(f"synth: {'unit':<16}{'cells':>10}{'registers':>11}{'area um2':>11}{'alone est':>10}"
-          f"{'alone WNS':>10}{'WNS ps':>10}{'TNS ps':>12}{'failing':>9}{'crossing':>9}")
-    for match in units:
-        instance, module, count = match.groups()
-        run = top if instance == "top" else figures[module]
-        if int(count) and instance not in worst_by_unit:
-            raise ValueError(f"{timing_path}: no setup path of {instance}")
-        shown = f"{float(worst_by_unit[instance]):+.1f}" if instance in worst_by_unit else "none"
-        failed, total, crossing = failing_by_unit.get(instance, (0, 0.0, 0))
+          f"{'alone WNS':>10}{'WNS ps':>10}{'TNS ps':>12}{'failing':>9}{'crossing':>9}  worst path")
+    for instance, unit in by_unit.items():
+        run = figures[instance]
+        shown = "none" if unit["worst"] is None else f"{unit['worst']:+.1f}"
         print(f"synth: {instance:<16}{run['cells']:>10}{run['registers']:>11}{run['area']:>11.0f}"
-              f"{run['estimate']:>+10.0f}{float(run['worst']):>+10.1f}{shown:>10}{total:>12.1f}"
-              f"{failed:>9}{crossing:>9}")
+              f"{run['estimate']:>+10.0f}{float(run['worst']):>+10.1f}{shown:>10}{unit['total']:>12.1f}"
+              f"{unit['failing']:>9}{unit['crossing']:>9}  {unit['path']}")
 
     # Name every failing endpoint
-    for match in endpoints[:SHOWN_ENDPOINTS]:
-        end, slack, start = match.groups()
-        print(f"synth: failing {slack:>8} ps  {start} -> {end}")
-    if len(endpoints) > SHOWN_ENDPOINTS:
-        print(f"synth: {len(endpoints) - SHOWN_ENDPOINTS} more failing endpoints in {timing_path}")
-    for run in runs:
+    failing.sort()
+    for slack, start, end in failing[:SHOWN_ENDPOINTS]:
+        print(f"synth: failing {slack:>8.1f} ps  {start} -> {end}")
+    if len(failing) > SHOWN_ENDPOINTS:
+        print(f"synth: {len(failing) - SHOWN_ENDPOINTS} more failing endpoints in {timing_path}")
+    for run in figures.values():
         show_arrays(run)
 
     if float(worst) < 0:

@@ -57,40 +57,14 @@ report_worst_slack -max -digits 1
 report_tns -digits 1
 report_design_area
 
-# Sort the timing endpoints by unit
-set endpoints {}
-foreach pin [all_registers -data_pins] { lappend endpoints $pin }
-foreach cell [get_cells -hierarchical -filter "is_macro == true"] {
-    foreach pin [get_pins -of_objects $cell -filter "direction == input"] { lappend endpoints $pin }
-}
-foreach {instance module} $units { set unit_pins($instance) {} }
-set top_pins {}
-foreach pin $endpoints {
-    set instance [lindex [split [get_full_name $pin] "/"] 0]
-    if {[info exists unit_pins($instance)]} {
-        lappend unit_pins($instance) $pin
-    } else {
-        lappend top_pins $pin
-    }
-}
-foreach port [all_outputs] { lappend top_pins $port }
-set unit_pins(top) $top_pins
-lappend units top $top
-
-# Report the worst setup path of each unit; the summary sums the failing endpoints by unit
+# Name the units; the summary sorts the endpoints by them
 foreach {instance module} $units {
-    set pins $unit_pins($instance)
-    puts [format "synth: unit %s module %s endpoints %d" $instance $module [llength $pins]]
-    if {[llength $pins] > 0} {
-        puts "synth: unit $instance setup path"
-        report_checks -path_delay max -to $pins -digits 1
-    }
-    unset unit_pins($instance)
+    puts "synth: unit $instance module $module"
 }
 
-# Report every failing endpoint and the worst paths of the design
-puts "synth: failing endpoints"
-report_checks -path_delay max -group_path_count 100000 -slack_max 0 -format end -digits 1
+# Report every timed endpoint and the worst paths of the design
+puts "synth: endpoints"
+report_checks -path_delay max -group_path_count 10000000 -format end -digits 1
 puts "synth: critical paths"
 report_checks -path_delay max -group_path_count 10 -format end -digits 1
 report_checks -path_count 1 -digits 1
