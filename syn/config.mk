@@ -21,6 +21,15 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION ?= 50
+
+# The register windows have more ports than the edge of a die at that density
+# can place, so their dies are sized by the pins instead of the cells
+ifeq ($(PNR_TOP),lsbf_regs_adapt)
+export CORE_UTILIZATION = 4
+endif
+ifeq ($(PNR_TOP),lsbf_regs)
+export CORE_UTILIZATION = 14
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.65
