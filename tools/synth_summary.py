@@ -9,7 +9,8 @@ MEMORY_LIMIT = 4096
 SHOWN_ENDPOINTS = 200
 
 RESULTS = re.compile(r"^synth: results\ncells (\d+)\nregisters (\d+)\narea ([0-9.]+)\nworst slack (\S+)\n"
-                     r"total negative slack (\S+)\ncpu ([0-9.]+) s\npeak memory (\d+) MB$", re.M)
+                     r"total negative slack (\S+)\n(?:slacks are by ideal clocks .*\n)?"
+                     r"cpu ([0-9.]+) s\npeak memory (\d+) MB$", re.M)
 ESTIMATE = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([0-9.]+); "
                       r"the clock of (\d+) ps is (met|missed) (?:with|by) (-?[0-9.]+) ps")
 UNIT = re.compile(r"synth: unit (\S+) module (\S+)")
