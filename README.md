@@ -61,8 +61,10 @@ arithmetic, and the register header for software is `lsbf_regs.h`.
 | `make units` | every case of the unit testbenches of the solver, correlator, generator, spreader, geometry predictor, scheduler and tracker, in one pool (`python3 dv/units.py --bench corr` runs one bench) |
 | `make sinr-full` | all 200 SINR scenarios against a float64 MVDR, outside CI |
 | `make test-long` | the largest builds and the 5 ms residual-frequency run, outside CI |
-| `make synth` | synthesis of the whole design for ASAP7 at 400 MHz with the timing summary |
+| `make synth` | synthesis of the default build for ASAP7 at 400 MHz, unit by unit, and timing of the stitched netlist with a summary per unit (`SYNTH_JOBS=2` runs two units at once) |
 | `make synth-unit UNIT=lsbf_correlator` | synthesis of one unit on its own with the unit constraints |
+| `make pnr` | synthesis, place and route at both corners, sign-off report and equivalence proof of every top-level unit on its own, outside CI |
+| `make gates` | the synthesized top level at a reduced size in the simulator: one listed top-level test, then reset from unknown state, outside CI |
 | `make mutants` | runs every deliberate one-line fault of `dv/mutants.tsv` without a catching test through the unit bench cases that compile its file, then the quick top-level tests, and records the catching test (`MUTANTS="m33 m44"` tries only those rows and leaves the table) |
 | `make mutants-eqy` | complete equivalence proofs of the faults that no test can catch |
 | `make vl-all` | the Verilator benches of every parameter set, every test on them, and line and branch coverage, outside CI |
