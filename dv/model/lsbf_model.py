@@ -6,6 +6,7 @@ import os
 import numpy as np
 
 import adapt_model
+import auto_model
 import nav_model
 
 # Fixed timing
@@ -22,14 +23,27 @@ QUEUE_DEPTH = 16
 SKEW_MAX = 8
 COUNT_MAX = 0xFFFF
 
-# A counter increment or a receive saturation event of the sample presented
-# in cycle p becomes visible somewhere in p + 1 .. p + COUNT_WINDOW, because
-# the specification does not place the counters in the pipeline.
+# A counter increment of the sample presented in cycle p becomes visible
+# somewhere in p + 1 .. p + COUNT_WINDOW, because the specification does not
+# place the counters in the pipeline.
 COUNT_WINDOW = L_RX + 2
 
-# A register that hardware changes in cycle X reads the new value from
-# X + 1 + STATUS_SLACK at the latest.
-STATUS_SLACK = 1
+# A hardware event in cycle E shows in INT_STAT and in the status registers
+# from E + STATUS_LAG, with the status enable of cycle E + 1.
+STATUS_LAG = 2
+
+# Receive saturation events of the sample presented in cycle p: ingest
+# rounding in p + RX_SAT_INGEST, beam output stage in p + RX_SAT_OUTPUT
+RX_SAT_INGEST = 5
+RX_SAT_OUTPUT = L_RX - 2
+
+# A generator run of a re-steer takes its request at the earliest in the cycle
+# after it, and holds the shadow from that start cycle to its ready mark
+GEN_RUN_EXTRA = 109
+
+# FRAME_NEXT has no fixed cycle after a boundary, so a change may read the old
+# value for this many cycles after the first that can show the new one
+FRAME_NEXT_SLACK = 1
 
 # Formats
 COEF_MASK = 0x3FFFF
@@ -299,29 +313,33 @@ def cordic_sincos(phase):
     return cos, sin
 
 
-def nco_phase(cycles, loads):
+def nco_phase(cycles, loads, phase0=0):
     """Phase of one NCO for sample cycles 0 .. cycles - 1.
 
     loads is a list of (cycle, frequency word, rate) sorted by cycle, each
-    setting f[cycle] and r[cycle]. Phase, frequency and rate start at 0.
+    setting f[cycle] and r[cycle]. Phase, frequency and rate start at 0, or
+    for a window of a longer run at phase0 and the last load before it.
     """
     phase = np.zeros(cycles, dtype=np.int64)
     if cycles == 0:
         return phase
     freq = np.zeros(cycles, dtype=np.int64)
     mask56 = (1 << 56) - 1
-    bounds = [(0, 0, 0)] + [ld for ld in loads if 0 <= ld[0] < cycles]
+    before = [ld for ld in loads if ld[0] < 0]
+    bounds = [before[-1] if before else (0, 0, 0)] + [ld for ld in loads if 0 <= ld[0] < cycles]
     for index, (first, word, rate) in enumerate(bounds):
         last = bounds[index + 1][0] if index + 1 < len(bounds) else cycles
-        if last <= first:
+        low = max(first, 0)
+        if last <= low:
             continue
-        steps = np.arange(last - first, dtype=np.int64)
+        steps = np.arange(low - first, last - first, dtype=np.int64)
         rate = signed_int(rate, 32)
-        freq[first:last] = ((word & 0xFFFFFFFF) << 24) + rate * steps & mask56
+        freq[low:last] = ((word & 0xFFFFFFFF) << 24) + rate * steps & mask56
 
     # Accumulate the frequency word, modulo 2^32
     increment = (freq >> 24).astype(np.uint64)
-    total = np.cumsum(increment, dtype=np.uint64)
+    total = np.cumsum(increment, dtype=np.uint64) + np.uint64(phase0 & 0xFFFFFFFF)
+    phase[0] = phase0 & 0xFFFFFFFF
     phase[1:] = (total[:-1] & np.uint64(0xFFFFFFFF)).astype(np.int64)
     return phase
 
@@ -507,35 +525,28 @@ class InterruptModel:
     def _index(self, cycle):
         return cycle - self.start
 
-    def _enabled(self, bit, first, last):
-        """Return (always, ever) for the status enable over cycles."""
-        cycles = [first] + [
-            c for c in self.status_enable.first if first < c <= last
-        ]
-        states = [self.status_enable.get(c) >> bit & 1 for c in cycles]
-        return all(states), any(states)
+    def enabled(self, bit, cause):
+        """Whether an event in cycle cause sets its bit."""
+        return bool(self.status_enable.get(cause + 1) >> bit & 1)
 
     def event(self, bit, cause, first, certain, sure=True):
         """A hardware event in cycle cause, visible from first to certain."""
         self.events.append((bit, cause, first, certain, sure))
 
     def _place(self, bit, cause, first, certain, sure):
-        always, ever = self._enabled(bit, cause, certain)
-        if not ever:
+        if not self.enabled(bit, cause):
             return
-        if not always:
-            sure = False
         last = certain if sure else certain + 1
         for cycle in range(max(first, self.start), min(last, self.stop + 1)):
             self.maybe[self._index(cycle)] |= 1 << bit
         if sure and certain <= self.stop:
             self.ends[self._index(certain)].append((bit, first))
-        if self.status_enable.get(cause) >> bit & 1 and first <= self.stop:
+        if first <= self.stop:
             self.early[self._index(first)] |= 1 << bit
 
-    def bulk_events(self, bit, sure, maybe):
-        """Per-sample events: bool arrays over the epoch's cycles."""
-        self.bulk.append((bit, np.asarray(sure, bool), np.asarray(maybe, bool)))
+    def bulk_events(self, bit, sure, maybe, lag=0):
+        """Events of bool arrays over the epoch's cycles, each event lag cycles later."""
+        self.bulk.append((bit, np.asarray(sure, bool), np.asarray(maybe, bool), lag))
 
     def write_clear(self, cycle, bits):
         self.clears[cycle] = self.clears.get(cycle, 0) | bits
@@ -551,35 +562,24 @@ class InterruptModel:
 
     def _expand_bulk(self):
         length = self.stop - self.start + 1
-        for bit, sure, maybe in self.bulk:
-            enable = np.zeros(length, dtype=bool)
+        for bit, sure, maybe, lag in self.bulk:
+            enable = np.zeros(length + lag + 1, dtype=bool)
             timeline = self.status_enable
             for index, first in enumerate(timeline.first):
                 enable[max(first - self.start, 0):] = timeline.values[index] >> bit & 1
-            cum = np.concatenate([[0], np.cumsum(enable)])
-            cause = np.arange(length)
-            last = np.minimum(cause + COUNT_WINDOW, length - 1)
-            ones = cum[last + 1] - cum[cause]
-            always = ones == (last - cause + 1)
-            ever = ones > 0
-            sure_ev = sure & always
-            maybe_ev = (maybe | (sure & ~always)) & ever
-            active = np.zeros(length + COUNT_WINDOW + 2, dtype=np.int64)
-            for flags, span in ((sure_ev, COUNT_WINDOW - 1),
-                                (maybe_ev, COUNT_WINDOW)):
-                where = np.nonzero(flags)[0]
-                np.add.at(active, where + 1, 1)
-                np.add.at(active, where + 1 + span, -1)
-            active = np.cumsum(active)[:length] > 0
-            for index in np.nonzero(active)[0]:
+
+            # Event in p + lag, status enable of the cycle after, bit set from p + lag + STATUS_LAG
+            count = min(len(sure), length)
+            source = np.arange(count)
+            enabled = enable[source + lag + 1]
+            show = source + lag + STATUS_LAG
+            inside = show < length
+            for index in show[sure[:count] & ~maybe[:count] & enabled & inside]:
+                self.ends[index].append((bit, self.start + int(index)))
+                self.early[index] |= 1 << bit
+            for index in show[maybe[:count] & enabled & inside]:
                 self.maybe[index] |= 1 << bit
-            for index in np.nonzero(sure_ev)[0]:
-                end = index + COUNT_WINDOW
-                if end < length:
-                    self.ends[end].append((bit, self.start + index + 1))
-            for index in np.nonzero((sure_ev | maybe_ev) & enable)[0]:
-                if index + 1 < length:
-                    self.early[index + 1] |= 1 << bit
+                self.early[index] |= 1 << bit
 
     def run(self):
         for event in self.events:
@@ -889,6 +889,10 @@ def read_log(folder):
     if np.any(late):
         raise LogError("%s: output sample at or after SAMPLES_UNTIL" % os.path.join(
             folder, "out.txt"))
+    try:
+        log.auto = auto_model.AutoLog.read(folder, params.n_beam, params.n_elem)
+    except (auto_model.AutoLogError, OSError) as error:
+        raise LogError(str(error))
     if values.get("LOG_TX") == "1":
         import tx_model
         log.tx = tx_model.read_tx_log(folder, params)
@@ -1005,6 +1009,12 @@ class ControlModel:
         self.nco_freq = [0] * n_beam
         self.nco_rate = [0] * n_beam
 
+        # Generator runs of re-steer requests, while no training or automatic mode can start one
+        self.gen_pending = {}
+        self.gen_runs = []
+        self.gen_current = None
+        self.gen_known = True
+
         # Registers that hardware changes
         self.seq_count = Timeline(0)
         self.seq_outcome = Timeline(0)
@@ -1037,6 +1047,11 @@ class ControlModel:
         self.deferred = []
         self.pending = {}
 
+        # Automatic mode from the monitors' logs, attached before run
+        self.auto = None
+        self.boundary_ts = set()
+        self.cancel_cycles = []
+
         # Events of this epoch by cycle
         self.writes_at = {}
         self.reads_at = {}
@@ -1061,13 +1076,11 @@ class ControlModel:
     def later(self, cycle, action):
         self.pending.setdefault(cycle, []).append(action)
 
-    def hw_event(self, bit, cycle, first=None, certain=None, sure=True):
-        first = cycle + 1 if first is None else first
-        certain = first + STATUS_SLACK if certain is None else certain
-        self.interrupts.event(bit, cycle, first, certain, sure)
+    def hw_event(self, bit, cycle, sure=True):
+        self.interrupts.event(bit, cycle, cycle + STATUS_LAG, cycle + STATUS_LAG, sure)
 
     def status_set(self, timeline, cycle, value):
-        timeline.set(cycle + 1, cycle + 1 + STATUS_SLACK, value)
+        timeline.set(cycle + STATUS_LAG, cycle + STATUS_LAG, value)
 
     def in_reset(self, end, cycle):
         return cycle < end
@@ -1132,14 +1145,18 @@ class ControlModel:
             _, bank, beam = where[:3]
             if bank == self.master[beam] or self.shadow[beam] != FREE:
                 return SLVERR
-            return OKAY
+            if self.generator_holds(beam, event.cycle - 1):
+                return SLVERR
+            return self.generator_judge(event, beam)
         name = where[1]
         if name in ("SHIFT0", "SHIFT1"):
             beam = where[2]
             bank = 0 if name == "SHIFT0" else 1
             if bank == self.master[beam] or self.shadow[beam] != FREE:
                 return SLVERR
-            return OKAY
+            if self.generator_holds(beam, event.cycle - 1):
+                return SLVERR
+            return self.generator_judge(event, beam)
         if name == "SKEW":
             value = merge(self.skew[where[2]], event.data, event.strb, 0xF)
             return SLVERR if value > SKEW_MAX else OKAY
@@ -1148,6 +1165,8 @@ class ControlModel:
             for beam in range(self.params.n_beam):
                 if bits >> beam & 1 and self.shadow[beam] != FREE:
                     return SLVERR
+                if bits >> beam & 1 and self.generator_holds(beam, event.cycle - 1):
+                    return SLVERR
                 if bits >> (8 + beam) & 1 and self.shadow[beam] != READY:
                     return SLVERR
             return OKAY
@@ -1155,12 +1174,22 @@ class ControlModel:
             return self.push_resp.get(event.cycle, OKAY)
         return OKAY
 
+    def generator_judge(self, event, beam):
+        """Refuse a shadow write while the generator writes that beam, open at its edges."""
+        if self.auto is None or not self.nav.auto(event.cycle):
+            return OKAY
+        busy = [self.auto.log.busy_at(c) >> beam & 1 for c in range(event.cycle - 2, event.cycle + 1)]
+        if all(busy):
+            return SLVERR
+        return OKAY if not any(busy) else None
+
     def apply_write(self, event, resp, cycle):
         where = self.decode(event.addr)
         if where[0] in ("unchecked", "error"):
             return
         if where[0] == "adapt":
             self.adapt.apply_write(where, event, resp, cycle, self)
+            self.generator_request(where, event, resp, cycle)
             return
         if where[0] == "nav":
             self.nav.apply_write(where, event, resp, cycle, self)
@@ -1214,6 +1243,8 @@ class ControlModel:
         if name == "CTRL":
             self.ctrl = merge(self.ctrl, data, strb, 0x6)
             self.adapt.ctrl_written(cycle, self.ctrl)
+            if self.ctrl & 4:
+                self.gen_known = False
         elif name == "RESET":
             if bits & 1 and not self.in_reset(self.rx_end, cycle):
                 self.rx_end = cycle + RST_LEN
@@ -1270,10 +1301,71 @@ class ControlModel:
         elif name == "SHADOW_CTRL":
             state = list(self.judged_shadow)
             for beam in range(n_beam):
-                if bits >> beam & 1 and state[beam] == FREE:
+                if bits >> beam & 1 and state[beam] == FREE and not self.generator_holds(
+                        beam, cycle - 1):
                     self.shadow[beam] = READY
                 if bits >> (8 + beam) & 1 and state[beam] == READY:
                     self.shadow[beam] = FREE
+
+    # Generator runs
+
+    def generator_request(self, where, event, resp, cycle):
+        """Re-steer requests, and the settings that let the generator run unseen."""
+        if resp != OKAY or where[1] != "beam":
+            return
+        name, beam = where[2], where[3]
+        bits = event.data & strobe_mask(event.strb)
+        if name == "TRAIN_CFG" and self.adapt.beams[beam]["TRAIN_CFG"] & adapt_model.TRAIN_CFG_EN:
+            self.gen_known = False
+        if name != "TRAIN_CTRL" or not bits & 1 or not self.gen_known:
+            return
+        running = self.gen_current is not None and self.gen_current["beam"] == beam
+        if self.shadow[beam] != FREE or running:
+            return
+        self.gen_pending.setdefault(beam, cycle)
+
+    def generator_holds(self, beam, cycle):
+        return any(run["beam"] == beam and run["start"] <= cycle <= run["ready"]
+                   for run in self.gen_runs)
+
+    def generator_step(self, cycle):
+        """Take the lowest pending re-steer once the generator is idle."""
+        current = self.gen_current
+        if current is not None and cycle <= current["ready"]:
+            return
+        self.gen_current = None
+        for beam in sorted(self.gen_pending):
+            if self.gen_pending[beam] >= cycle:
+                continue
+            del self.gen_pending[beam]
+            if self.shadow[beam] != FREE:
+                continue
+            params = self.params
+            length = 2 * params.n_elem * params.n_tap + params.n_elem + GEN_RUN_EXTRA
+            run = {"beam": beam, "start": cycle, "ready": cycle + 1 + length}
+            self.gen_runs.append(run)
+            self.gen_current = run
+            self.later(run["ready"] + 1, self._generator_mark(run))
+            return
+
+    def _generator_mark(self, run):
+        def action():
+            beam = run["beam"]
+            if run.get("stopped") or self.shadow[beam] != FREE:
+                return
+            self.shadow[beam] = READY
+            self.adapt.unknown_banks.add((1 - self.master[beam], beam))
+            self.adapt.marks.append((run["ready"] + 1, beam))
+        return action
+
+    def generator_reset(self, cycle):
+        """A control-plane reset drops every request and stops the run."""
+        self.gen_pending = {}
+        current = self.gen_current
+        if current is not None and cycle <= current["ready"]:
+            current["stopped"] = True
+            current["ready"] = cycle - 1
+        self.gen_current = None
 
     # Reads
 
@@ -1297,14 +1389,18 @@ class ControlModel:
             return
         if where[0] == "coef":
             _, bank, beam, elem, tap, part = where
-            if self.adapt.learn_coef(self, event, where, cycle):
+            if not self.generator_logged(cycle) and self.adapt.learn_coef(self, event, where,
+                                                                          cycle):
                 self.reads.append(ReadPrediction(event, OKAY, 0, 0, note="generated"))
                 return
             value = int(self.coef[bank, beam, elem, tap, part])
             self.reads.append(ReadPrediction(event, OKAY, value))
             return
         kind, name, index = (where + (None,))[:3]
-        if self.adapt.learn_register(self, event, name, index, cycle):
+        if name == "SHADOW_STATE" and self.gen_known:
+            pass
+        elif not self.generator_logged(cycle) and self.adapt.learn_register(self, event, name,
+                                                                             index, cycle):
             self.reads.append(ReadPrediction(event, OKAY, 0, 0, note="generated"))
             return
         value = self.register_value(kind, name, index, cycle)
@@ -1316,6 +1412,10 @@ class ControlModel:
             return
         value, mask = value if isinstance(value, tuple) else (value, 0xFFFFFFFF)
         self.reads.append(ReadPrediction(event, OKAY, value, mask, note=name))
+
+    def generator_logged(self, cycle):
+        """Whether the generator's writes come from its log instead of read-back."""
+        return self.auto is not None and self.nav.auto(cycle)
 
     def register_value(self, kind, name, index, cycle):
         params = self.params
@@ -1472,6 +1572,8 @@ class ControlModel:
         self.status_set(self.last_ins_now, cycle, now)
         self.status_set(self.last_ins_t, cycle, cmd.ts)
         refused = reason != REASON_NONE
+        if self.auto is not None:
+            self.auto.check_response(cycle, SRC_SW, reason)
         self.status_set(self.seq_outcome, cycle, int(refused) << 8 | reason << 9)
         if refused:
             self.hw_event(REASON_IRQ[reason], cycle)
@@ -1486,6 +1588,76 @@ class ControlModel:
                 if cmd.arg0 >> beam & 1:
                     self.later(cycle + 1, self._set_shadow(beam, QUEUED))
         return cmd
+
+    def judge_hw(self, take, cycle, count):
+        """Judge a command of the scheduler or tracker taken in this cycle."""
+        source, kind, beam, immediate, ts, arg0, arg1 = take
+        cmd = Command(ts=ts, kind=kind, beam=beam, immediate=bool(immediate), arg0=arg0,
+                      arg1=arg1, source=source)
+        now = int(self.now)
+        reason = self.sequencer.judge(cmd, now, self.shadow, count)
+        self.auto.check_response(cycle, source, reason)
+        self.auto.hw_commands.append((cycle, now, cmd, reason))
+        if reason != REASON_NONE:
+            self.hw_event(REASON_IRQ[reason], cycle)
+            if reason == REASON_LATE:
+                self.status_set(self.late_ts, cycle, cmd.ts)
+                self.status_set(self.late_cmd, cycle, cmd.kind | cmd.beam << 4
+                                | int(cmd.immediate) << 8 | cmd.source << 16)
+            return None
+        self.sequencer.insert(cmd)
+        if cmd.kind == KIND_SWAP:
+            for index in range(self.params.n_beam):
+                if cmd.arg0 >> index & 1:
+                    self.later(cycle + 1, self._set_shadow(index, QUEUED))
+        return cmd
+
+    def generator_events(self, cycle):
+        """Coefficients, shifts and ready marks of the generator, and the scheduler's discards."""
+        auto = self.auto
+        for item in auto.log.gen.get(cycle, []):
+            kind, beam = item[0], item[1]
+            if kind not in ("R", "B") and beam >= self.params.n_beam:
+                auto.fail(cycle, "generator beam", "< N_BEAM", beam)
+                continue
+            if kind == "B":
+                continue
+            if kind == "R":
+                beam = 0
+            bank = 1 - self.master[beam]
+            if kind in ("C", "S") and self.shadow[beam] != FREE:
+                auto.fail(cycle, "generator write of beam %d" % beam, "free shadow",
+                          "state %d" % self.shadow[beam])
+            if kind == "C":
+                elem, tap, data = item[2:]
+                if elem >= self.params.n_elem or tap >= self.params.n_tap:
+                    auto.fail(cycle, "generator write", "element and tap in the build", (elem, tap))
+                    continue
+                self.coef[bank, beam, elem, tap, 0] = data & COEF_MASK
+                self.coef[bank, beam, elem, tap, 1] = data >> 18 & COEF_MASK
+            elif kind == "S":
+                shift, txg = item[2:]
+                self.shift[beam][bank] = (shift & RX_SHIFT_MASK | (txg & 0x1F) << 8
+                                          | (txg >> 5 & 0xFF) << 16)
+            else:
+                for index in range(self.params.n_beam):
+                    if not item[1] >> index & 1:
+                        continue
+                    if self.shadow[index] != FREE:
+                        auto.fail(cycle, "generator ready mark of beam %d" % index, "free shadow",
+                                  "state %d" % self.shadow[index])
+                    self.later(cycle + 1, self._set_shadow(index, READY, (FREE,)))
+                    auto.gen_marks.append((cycle, index))
+        mask = auto.log.discards.get(cycle, 0)
+        for beam in range(self.params.n_beam):
+            if mask >> beam & 1:
+                if self.shadow[beam] != READY:
+                    auto.fail(cycle, "scheduler discard of beam %d" % beam, "ready shadow",
+                              "state %d" % self.shadow[beam])
+                self.later(cycle + 1, self._set_shadow(beam, FREE, (READY,)))
+
+    def now_at(self, cycle):
+        return int(self.now_trace[cycle - self.start])
 
     def _set_shadow(self, beam, state, only=None):
         def action():
@@ -1533,11 +1705,13 @@ class ControlModel:
         return action
 
     def cancel_queue(self, cycle, keep, to_state):
+        self.cancel_cycles.append(cycle)
         cancelled = self.sequencer.cancel(keep)
         count = len(cancelled)
         self.cancel_total = min(COUNT_MAX, self.cancel_total + count)
         self.status_set(self.cancel_cnt, cycle, self.cancel_total)
-        self.hw_event(IRQ_CANCEL, cycle, sure=count > 0)
+        if count:
+            self.hw_event(IRQ_CANCEL, cycle)
         keep_beams = 0
         if keep is not None and keep.kind == KIND_SWAP:
             keep_beams = keep.arg0
@@ -1559,12 +1733,11 @@ class ControlModel:
         if self.load_cycle == cycle:
             first = self.load_frame + 1
             self.arm = False
-            self.arm_reg.set(cycle, cycle + 1 + STATUS_SLACK, 0)
-            self.hw_event(IRQ_TS_LOADED, cycle, first=cycle,
-                          certain=cycle + 1 + STATUS_SLACK)
+            self.arm_reg.set(cycle + 1, cycle + 1, 0)
+            self.hw_event(IRQ_TS_LOADED, cycle)
             self.frame_next = self.load_value + self.frame_len
             if self.frame_len != self.load_frame_len:
-                self.frame_next_reg.set(first, cycle + 1 + STATUS_SLACK,
+                self.frame_next_reg.set(first, cycle + 1 + FRAME_NEXT_SLACK,
                                         self.frame_next if self.frame_len else None)
             marks.append("load")
             self.load_cycle = None
@@ -1577,15 +1750,17 @@ class ControlModel:
             self.load_value = self.ts_load
             self.load_frame_len = self.frame_len
             value = self.ts_load + self.frame_len if self.frame_len else None
-            self.frame_next_reg.set(cycle + 1, self.load_cycle + 1 + STATUS_SLACK, value)
+            self.frame_next_reg.set(cycle + 1, self.load_cycle + 1 + FRAME_NEXT_SLACK, value)
             return
         if frame:
+            self.boundary_ts.add(now)
             self.frame_next = now + self.frame_len
-            self.status_set(self.frame_next_reg, cycle,
-                            self.frame_next if self.frame_len else None)
+            self.frame_next_reg.set(cycle + 1, cycle + 1 + FRAME_NEXT_SLACK,
+                                    self.frame_next if self.frame_len else None)
         elif self.frame_len and now == self.frame_next:
+            self.boundary_ts.add(now)
             self.frame_next = now + self.frame_len
-            self.status_set(self.frame_next_reg, cycle, self.frame_next)
+            self.frame_next_reg.set(cycle + 1, cycle + 1 + FRAME_NEXT_SLACK, self.frame_next)
 
     def applies_blocked(self, cycle):
         return self.load_cycle is not None and self.load_frame < cycle
@@ -1622,10 +1797,15 @@ class ControlModel:
             for action in self.pending.pop(cycle, []):
                 action()
 
-            # Write effects
+            # Write effects, then the generator's, which win over a register write
             for event, resp in zip(writes, decisions):
                 self.write_resp[id(event)] = resp
                 self.apply_write(event, resp, cycle)
+            if self.ctl_start == cycle:
+                self.generator_reset(cycle)
+            self.generator_step(cycle)
+            if self.auto is not None and self.nav.auto(cycle):
+                self.generator_events(cycle)
 
             # Reads that sample this cycle
             for event in self.reads_at.get(cycle + READ_LAG, []):
@@ -1640,6 +1820,12 @@ class ControlModel:
                 self.cancel_queue(cycle, None, READY)
             inserted = None
             push = self.pushes.get(cycle)
+            if self.auto is not None:
+                for take in self.auto.takes_at(cycle):
+                    if push is not None:
+                        self.auto.fail(cycle, "software insertion", "alone in its cycle",
+                                       "with source %d" % take[0])
+                    inserted = self.judge_hw(take, cycle, count)
             if push is not None:
                 inserted = self.judge_push(push, cycle, count)
             if not self.applies_blocked(cycle) and not load_now:
@@ -1649,6 +1835,11 @@ class ControlModel:
             queued = len(self.sequencer.queue)
             if queued != self.seq_count.last():
                 self.status_set(self.seq_count, cycle, queued)
+
+        # Future boundaries that a queued handover may name
+        if self.frame_len:
+            for step in range(4):
+                self.boundary_ts.add(self.frame_next + step * self.frame_len)
 
 
 # ---------------------------------------------------------------------------
@@ -1677,23 +1868,27 @@ def fill_one(length, start, reset, changes):
 class Datapath:
     """Receive path of one epoch, vectorized over cycles."""
 
-    def __init__(self, params, control, valid, data, stop=None):
+    def __init__(self, params, control, valid, data, stop=None, first=None, base=0,
+                 phase0=None):
         self.params = params
         self.control = control
-        start = control.start
+        start = control.start if first is None else first
         stop = control.stop if stop is None else stop
         self.start = start
         self.length = stop - start + 1
+        self.out_stop = stop
+        self.phase0 = phase0
+        self.windowed = first is not None
         length = self.length
         n_elem = params.n_elem
 
-        # Inputs of this epoch, invalid where the log has none
+        # Inputs of this epoch or window, invalid where the log has none
         inputs = np.zeros((length, n_elem), dtype=np.int64)
         masks = np.zeros(length, dtype=np.int64)
-        have = max(0, min(len(valid), len(data), stop + 1) - start)
+        have = max(0, min(base + len(valid), base + len(data), stop + 1) - start)
         if have:
-            inputs[:have] = data[start:start + have]
-            masks[:have] = valid[start:start + have]
+            inputs[:have] = data[start - base:start - base + have]
+            masks[:have] = valid[start - base:start - base + have]
         self.xi, self.xq = unpack_sample(inputs)
         self.in_valid = (masks[:, None] >> np.arange(n_elem)) & 1 == 1
 
@@ -1753,7 +1948,7 @@ class Datapath:
             changed.setdefault(cycle, set()).update(range(n_elem))
         for cycle in changed:
             first = max(cycle - L_RX, start)
-            if first >= cycle:
+            if first >= cycle or cycle - start >= length:
                 continue
             rows = slice(first - start, cycle - start)
             at = cycle - start
@@ -1772,7 +1967,7 @@ class Datapath:
             discard[max(at, 0):max(at + RST_LEN, 0)] = True
             # The sample in the output register in the reset's first cycle still leaves
             suppress[max(at - L_RX + 1, 0):max(at + RST_LEN, 0)] = True
-            if cycle != start:
+            if cycle != c.start:
                 inflight[max(at - L_RX + 1, 0):max(at, 0)] = True
         yi[discard] = 0
         yq[discard] = 0
@@ -1847,7 +2042,8 @@ class Datapath:
         for beam in range(n_beam):
             loads = sorted(((s - start, w, r) for s, w, r in c.nco_loads[beam]),
                            key=lambda ld: ld[0])
-            phase[:, beam] = nco_phase(length, loads)
+            phase0 = 0 if self.phase0 is None else int(self.phase0[beam])
+            phase[:, beam] = nco_phase(length, loads, phase0)
         self.phase = phase
         cos, sin = cordic_sincos(phase)
         oi, oq, osat = rotate(zi, zq, cos, sin)
@@ -1881,29 +2077,44 @@ class Datapath:
         maybe &= ~sure
         self.counts["OUT_SAT_CNT"] = (sure, maybe)
 
-        # Receive saturation events
-        sat_sure = (self.counts["SAT_CNT"][0].any(axis=1)
-                    | self.counts["OUT_SAT_CNT"][0].any(axis=1))
-        sat_maybe_any = (self.counts["SAT_CNT"][1].any(axis=1)
-                         | self.counts["OUT_SAT_CNT"][1].any(axis=1))
-        sat_maybe_any &= ~sat_sure
+        # Receive saturation events, uncertain where a receive reset meets them in flight
+        ingest_flight = np.zeros(length, dtype=bool)
+        output_flight = np.zeros(length, dtype=bool)
+        for cycle in c.rx_resets[1:]:
+            at = cycle - start
+            ingest_flight[max(at - RX_SAT_INGEST, 0):max(at, 0)] = True
+            output_flight[max(at - RX_SAT_OUTPUT, 0):max(at, 0)] = True
+        any_sat = sat.any(axis=1)
+        ingest_sure = (sat & ~sat_maybe).any(axis=1) & ~ingest_flight
+        ingest_maybe = (sat_maybe.any(axis=1) | (any_sat & ingest_flight)) & ~ingest_sure
+        any_beam_sat = beam_sat.any(axis=1)
+        output_sure = any_beam_sat & self.valid_any & ~out_amb & ~output_flight
+        output_maybe = (out_amb | any_beam_sat) & ~output_sure
 
-        # Past the end of the sample logs every cycle may hold a saturation
-        missing = c.stop - start + 1 - length
-        if missing > 0:
-            sat_sure = np.concatenate([sat_sure, np.zeros(missing, dtype=bool)])
-            sat_maybe_any = np.concatenate([sat_maybe_any, np.ones(missing, dtype=bool)])
-        c.interrupts.bulk_events(IRQ_RX_SAT, sat_sure, sat_maybe_any)
+        # Events by their event cycle, and past the end of the sample logs any cycle may hold one
+        total = length if self.windowed else max(length, c.stop - start + 1)
+        sat_sure = np.zeros(total, dtype=bool)
+        sat_maybe_any = np.zeros(total, dtype=bool)
+        for lag, sure, maybe in ((RX_SAT_INGEST, ingest_sure, ingest_maybe),
+                                 (RX_SAT_OUTPUT, output_sure, output_maybe)):
+            count = max(0, min(length, total - lag))
+            sat_sure[lag:lag + count] |= sure[:count]
+            sat_maybe_any[lag:lag + count] |= maybe[:count]
+        sat_maybe_any[length:] = True
+        sat_maybe_any &= ~sat_sure
+        self.sat_events = (sat_sure, sat_maybe_any)
+        if not self.windowed:
+            c.interrupts.bulk_events(IRQ_RX_SAT, sat_sure, sat_maybe_any)
 
         # Output samples
         present = rx_en & self.valid_any[:, None] & ~suppress[:, None]
-        present &= (cycles + L_RX < length)[:, None]
+        present &= (cycles + start + L_RX <= self.out_stop)[:, None]
         rows, port = np.nonzero(present)
         beam = rx_map[rows, port]
         self.outputs = {
             "cycle": rows + start + L_RX,
             "port": port,
-            "tuser": c.now_trace[rows],
+            "tuser": c.now_trace[rows + start - c.start],
             "tid": mast[rows, beam] << 8 | beam,
             "data": pack_sample(oi[rows, beam], oq[rows, beam]),
             "unchecked": out_amb[rows],
@@ -1934,6 +2145,7 @@ class Prediction:
         self.unchecked_regions = []
         self.tx_paths = []
         self.nav_regs = []
+        self.auto = []
 
 
 def epochs_of(log):
@@ -1973,8 +2185,14 @@ def predict(log):
     irq_concrete = np.zeros(end + 1, dtype=np.int8)
     for first, last, events in epochs_of(log):
         control = ControlModel(params, first, last, events)
+        auto_log = getattr(log, "auto", None)
+        if auto_log is not None:
+            control.auto = auto_model.AutoState(auto_log, first, last)
         control.run()
         control.nav.advance(control.stop, control)
+        if control.auto is not None:
+            auto_model.finish(control, params, events)
+            result.auto.append(control.auto)
         result.nav_regs.append(control.nav)
 
         # Samples end at SAMPLES_UNTIL when the bench stopped their logs
@@ -1989,6 +2207,8 @@ def predict(log):
             path = tx_model.TxPath(params, control, datapath, events, log.tx, stop)
             path.run()
             result.tx_paths.append(path)
+        if control.auto is not None and control.nav.auto_from is not None:
+            auto_model.open_irq(control, control.nav.auto_from)
         control.interrupts.run()
         if stop is not None:
             control.interrupts.irq[stop + 1 - control.start:] = -1

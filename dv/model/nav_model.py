@@ -10,6 +10,9 @@ GEO_PERIOD = 400
 L_GEO_MAX = 200
 # A status that hardware changes in cycle X reads the new value from X + STATUS_SLACK + 1
 STATUS_SLACK = 2
+# A record rejected in cycle c counts in REJECT_CNT from c + REJECT_LAG, and a
+# counter clear in that same cycle wins
+REJECT_LAG = 3
 COUNT_MAX = 0xFFFF
 RST_LEN = 16
 
@@ -206,12 +209,17 @@ class TrackerBeam:
                 self.acq_sum = 0
                 self.acq_n = 0
             return
-        if abs(resid) > cfg["exit_thresh"]:
-            self.mode = 1
-            self.f_prop = 0.0
+        # Tracking keeps the average, and leaves on an average beyond EXIT_THRESH
+        self.acq_sum += resid
+        self.acq_n += 1
+        if self.acq_n >= 1 << cfg["acq_shift"]:
+            m = self.acq_sum >> cfg["acq_shift"]
             self.acq_sum = 0
             self.acq_n = 0
-            return
+            if abs(m) > cfg["exit_thresh"]:
+                self.mode = 1
+                self.f_prop = 0.0
+                return
         self.f_int += e * cfg["ki"] * 2.0 ** 8
         self.f_prop = e * cfg["kp"] * 2.0 ** 8
         self.r_loop = max(-2 ** 31, min(2 ** 31 - 1, self.r_loop + e * cfg["kr"] / 2.0 ** 16))
@@ -402,7 +410,7 @@ class NavRegs:
         if reject:
             self.reject_cnt = min(COUNT_MAX, self.reject_cnt + 1)
             self.reject_times.append(c)
-            control.hw_event(IRQ_NAV_REJECT, c, first=c + 1, certain=c + 1 + STATUS_SLACK)
+            control.hw_event(IRQ_NAV_REJECT, c + 1)
             return
         rec = {"cycle": c, "age0": now - t_rec, "p": p_rec, "v": v_rec, "a": a_rec}
         self.judge_held = rec
@@ -419,9 +427,9 @@ class NavRegs:
         if stale != self.stale or alarm != self.alarm:
             self.flag_changes.append((c, stale, alarm))
             if stale and not self.stale:
-                control.hw_event(IRQ_NAV_STALE, c, first=c, certain=c + STATUS_SLACK)
+                control.hw_event(IRQ_NAV_STALE, c - 1)
             if alarm and not self.alarm:
-                control.hw_event(IRQ_NAV_ALARM, c, first=c, certain=c + STATUS_SLACK)
+                control.hw_event(IRQ_NAV_ALARM, c - 1)
         self.stale = stale
         self.alarm = alarm
 
@@ -497,11 +505,8 @@ class NavRegs:
     def _reject_value(self, cycle):
         index = bisect.bisect_right(self.count_clears, cycle) - 1
         cleared = self.count_clears[index]
-        sure = sum(1 for t in self.reject_times if cleared <= t and t + 1 + STATUS_SLACK <= cycle)
-        maybe = sum(1 for t in self.reject_times if cleared - STATUS_SLACK - 1 <= t < cycle)
-        sure = min(sure, COUNT_MAX)
-        maybe = min(maybe, COUNT_MAX)
-        return sure if sure == maybe else None
+        count = sum(1 for t in self.reject_times if cleared < t + REJECT_LAG <= cycle)
+        return min(count, COUNT_MAX)
 
     def _mast_value(self, cycle):
         value = None
@@ -516,13 +521,10 @@ class NavRegs:
 
     def _flag_value(self, cycle):
         stale = alarm = False
-        certain = True
         for first, s, a in self.flag_changes:
             if first <= cycle:
                 stale, alarm = s, a
-            if abs(cycle - first) <= STATUS_SLACK:
-                certain = False
-        return (stale, alarm) if certain else None
+        return stale, alarm
 
     def read(self, where, event, cycle, control):
         """(resp, value, mask) of a read that samples cycle; bounded values go to checks."""
@@ -615,10 +617,12 @@ def compare(prediction, tally, log=None, show=20):
             if event.kind == "NAV" and not any(a <= event.cycle <= b for a, b in spans):
                 tally.fail(event.cycle, "s_nav transfer while rst_n is low", "none", "transfer")
     for nav in getattr(prediction, "nav_regs", []):
-        if nav.auto_from is not None:
-            print("check: automatic mode from cycle %d: %d receive outputs, the transmit samples and "
-                  "the beam-state reads after it are left to the bench's checks" % (
-                      nav.auto_from, nav.auto_outputs))
+        if getattr(nav, "auto_unlogged", False):
+            print("check: automatic mode from cycle %d without the command and generator logs: "
+                  "%d receive outputs, the transmit samples and the beam-state reads after it "
+                  "are unchecked" % (nav.auto_from, nav.auto_outputs))
+            tally.fail(nav.auto_from, "automatic mode logs", "cmd.txt, gen.txt, discard.txt, trk.txt",
+                       "missing")
         for at, what in nav.errors[:show]:
             tally.fail(at, what, "no transfer", "transfer")
         for check in nav.checks:
@@ -668,8 +672,9 @@ STATE_WRITES = (0x064, 0x08C)
 def release_auto(result, control, datapath, events, read_lag):
     """Leave what the scheduler and tracker change from automatic mode on to the bench's checks."""
     nav = control.nav
-    if nav.auto_from is None:
+    if nav.auto_from is None or control.auto is not None:
         return
+    nav.auto_unlogged = True
     first = nav.auto_from
     out = datapath.outputs
     if len(out["cycle"]):
