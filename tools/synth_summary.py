@@ -6,7 +6,6 @@ import re
 import sys
 
 MEMORY_LIMIT = 4096
-SHOWN_ENDPOINTS = 200
 
 RESULTS = re.compile(r"^synth: results\ncells (\d+)\nregisters (\d+)\narea ([0-9.]+)\nworst slack (\S+)\n"
                      r"total negative slack (\S+)\n(?:slacks are by ideal clocks .*\n)?"
@@ -151,12 +150,17 @@ def stitched(folder):
               f"{run['estimate']:>+10.0f}{float(run['worst']):>+10.1f}{shown:>10}{unit['total']:>12.1f}"
               f"{unit['failing']:>9}{unit['crossing']:>9}  {unit['path']}")
 
-    # Name every failing endpoint
-    failing.sort()
-    for slack, start, end in failing[:SHOWN_ENDPOINTS]:
-        print(f"synth: failing {slack:>8.1f} ps  {start} -> {end}")
-    if len(failing) > SHOWN_ENDPOINTS:
-        print(f"synth: {len(failing) - SHOWN_ENDPOINTS} more failing endpoints in {timing_path}")
+    # Name every failing path, grouped by register words, worst first
+    def word(name):
+        return re.sub(r"\[\d+\]", "[*]", re.sub(r"\$_\w+_/", "/", name))
+
+    groups = {}
+    for slack, start, end in sorted(failing):
+        key = (word(start), word(end))
+        count, worst_slack = groups.get(key, (0, slack))
+        groups[key] = (count + 1, worst_slack)
+    for (start, end), (count, worst_slack) in groups.items():
+        print(f"synth: failing {worst_slack:>8.1f} ps {count:>4} endpoints  {start} -> {end}")
     for run in figures.values():
         show_arrays(run)
 
