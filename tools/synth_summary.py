@@ -7,7 +7,7 @@ import sys
 
 MEMORY_LIMIT = 4096
 
-RESULTS = re.compile(r"^synth: results\ncells (\d+)\nregisters (\d+)\narea ([0-9.]+)\nworst slack (\S+)\n"
+RESULTS = re.compile(r"^synth: results\n(?:Note: .*\n)*cells (\d+)\nregisters (\d+)\narea ([0-9.]+)\nworst slack (\S+)\n"
                      r"total negative slack (\S+)\n(?:slacks are by ideal clocks .*\n)?"
                      r"cpu ([0-9.]+) s\npeak memory (\d+) MB$", re.M)
 ESTIMATE = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([0-9.]+); "
