@@ -48,19 +48,19 @@ def read_report(path):
 def main():
     folder = sys.argv[1]
     failed = 0
-    print(f"pnr: {'unit':<18}{'size':<30}{'cells':>8}{'macros':>7}{'unrouted':>9}{'DRC':>5}"
+    print(f"pnr: {'unit':<18}{'size':<32}{'cells':>8}{'macros':>7}{'unrouted':>9}{'DRC':>5}"
           f"{'WC setup':>10}{'WC hold':>9}{'BC setup':>10}{'BC hold':>9}  equivalence")
     for item in sys.argv[2:]:
         unit, _, size = item.partition(":")
         report = os.path.join(folder, unit, "report.log")
         equiv = os.path.join(folder, unit, "equiv.log")
         if not os.path.exists(report):
-            print(f"pnr: {unit:<18}{size.replace(',', ' '):<30}no layout report")
+            print(f"pnr: {unit:<18}{size.replace(',', ' '):<32}no layout report")
             failed += 1
             continue
         figures, problem = read_report(report)
         if problem:
-            print(f"pnr: {unit:<18}{size.replace(',', ' '):<30}report cannot be judged: {problem}")
+            print(f"pnr: {unit:<18}{size.replace(',', ' '):<32}report cannot be judged: {problem}")
             failed += 1
             continue
         found, slacks = figures
@@ -78,7 +78,7 @@ def main():
         cells, macros = found["cells"]
         _, _, unrouted = found["routed"]
         drc = int(found["drc"][0])
-        print(f"pnr: {unit:<18}{size.replace(',', ' '):<30}{cells:>8}{macros:>7}{unrouted:>9}{drc:>5}"
+        print(f"pnr: {unit:<18}{size.replace(',', ' '):<32}{cells:>8}{macros:>7}{unrouted:>9}{drc:>5}"
               f"{slacks['WC', 'setup']:>10.1f}{slacks['WC', 'hold']:>9.1f}"
               f"{slacks['BC', 'setup']:>10.1f}{slacks['BC', 'hold']:>9.1f}  {verdict}")
         if int(unrouted) or drc or min(slacks.values()) < 0 or not proved:
