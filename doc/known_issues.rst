@@ -41,6 +41,137 @@ Failing tests kept in the suite
        reaches 2^-9.7 against the 2^-10 bound. The specification states
        the bound for ``LOAD`` of 2^-8 and up.
 
+Targets not met
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Best figure
+   * - 400 MHz at the slow corner in synthesis of the default build
+       (``make synth``)
+     - The stitched netlist misses by 543.8 ps with ideal clocks, and 2,953
+       of 586,119 endpoints fail (272,631 ps of negative slack in all). The
+       figures are from the RTL after the timing fixes of the replayed
+       CORDIC step, the correlator multipliers and the coefficient
+       products. Every unit meets 2,500 ps in its own run. In the stitched
+       netlist, whose wires are estimated over the whole design, paths
+       inside the rotator, ingest, time base, handover and manual training
+       timer miss as well. The first attempt
+       synthesized the whole design in one run and ran out of memory, the
+       second synthesized each unit on its own and timed the stitched
+       netlist (Synthesis timing, below). Most failing paths cross a unit
+       port with logic on both sides, so the fix is a register at one of
+       those ports. The failing paths, worst first, by register word:
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Slack (ps)
+            - Endpoints
+            - Path
+          * - -543.8
+            - 88
+            - ``u_regs/u_glb.ctrl_reg[*]`` to ``u_correlator/g_lane[*].u_lane.start_tag_reg[*]``
+          * - -439.2
+            - 276
+            - ``u_coef_gen/state_reg[*]`` to ``u_coef_bank/group_reg[*]``
+          * - -397.7
+            - 35
+            - ``u_timebase/now_reg[*]`` to ``u_timebase/frame_next_reg[*]``
+          * - -391.0
+            - 2
+            - ``u_timebase/now_reg[*]`` to ``u_handover/u_window.tq_state_reg[*]``
+          * - -355.8
+            - 1
+            - ``u_timebase/now_reg[*]`` to ``u_handover/ev_skip_reg``
+          * - -352.1
+            - 16
+            - ``u_coef_gen/state_reg[*]`` to ``u_coef_bank/rd_group_hit_reg[*]``
+          * - -346.0
+            - 32
+            - ``u_timebase/now_reg[*]`` to ``u_axil/rdata_reg[*]``
+          * - -217.2
+            - 16
+            - ``u_regs/u_glb.rst_run_reg[*]`` to ``u_axil/req_addr_reg[*]``
+          * - -212.9
+            - 32
+            - ``u_regs/u_glb.rst_run_reg[*]`` to ``u_axil/req_wdata_reg[*]``
+          * - -208.0
+            - 4
+            - ``u_regs/u_glb.rst_run_reg[*]`` to ``u_axil/req_wstrb_reg[*]``
+          * - -178.7
+            - 4
+            - ``u_timebase/now_reg[*]`` to ``u_sequencer/count_reg[*]``
+          * - -177.4
+            - 5
+            - ``u_timebase/load_done_reg`` to ``u_tracker/t_geo_reg[*]``
+          * - -170.5
+            - 8
+            - ``u_timebase/now_reg[*]`` to ``u_sequencer/now_apply_reg[*]``
+          * - -150.4
+            - 2,142
+            - ``u_coef_gen/state_reg[*]`` to ``u_coef_bank/g_word[*].word_reg[*]``
+          * - -130.1
+            - 11
+            - ``u_timebase/load_done_reg`` to ``u_tracker/t_int_reg[*]``
+          * - -116.2
+            - 32
+            - ``u_axil/req_addr_reg[*]`` to ``u_regs_ho/acq_reg[*]``
+          * - -92.3
+            - 17
+            - ``u_rotator/g_beam[*].u_cmul.g_product[*].b_reg[*]`` to ``u_rotator/g_beam[*].u_cmul.g_product[*].hi_reg[*]``
+          * - -84.9
+            - 1
+            - ``u_timebase/now_reg[*]`` to ``u_axil/bresp_reg[*]``
+          * - -84.9
+            - 1
+            - ``u_timebase/now_reg[*]`` to ``u_axil/rresp_reg[*]``
+          * - -83.2
+            - 19
+            - ``u_rotator/g_beam[*].u_cmul.g_product[*].b_reg[*]`` to ``u_rotator/g_beam[*].u_cmul.g_product[*].lo_reg[*]``
+          * - -81.4
+            - 21
+            - ``u_ingest/g_lane[*].u_lane.u_cmul.g_product[*].b_reg[*]`` to ``u_ingest/g_lane[*].u_lane.u_cmul.g_product[*].lo_reg[*]``
+          * - -72.0
+            - 13
+            - ``u_ingest/g_lane[*].u_lane.u_cmul.g_product[*].b_reg[*]`` to ``u_ingest/g_lane[*].u_lane.u_cmul.g_product[*].hi_reg[*]``
+          * - -71.3
+            - 133
+            - ``u_timebase/now_reg[*]`` to ``u_sequencer/ins_entry_reg[*]``
+          * - -66.7
+            - 5
+            - ``u_train_manual/pend_reg[*]`` to ``u_train_manual/start_reg[*]``
+          * - -62.2
+            - 14
+            - ``u_axil/req_addr_reg[*]`` to ``u_regs_ho/trk_cfg_reg[*]``
+          * - -41.4
+            - 3
+            - ``u_handover/rq_ts_reg[*]`` to ``u_handover/rq_ts_early_reg[*]``
+          * - -37.8
+            - 15
+            - ``u_axil/req_addr_reg[*]`` to ``u_regs_ho/cfg_reg[*]``
+          * - -19.0
+            - 1
+            - ``u_timebase/now_reg[*]`` to ``u_regs/coef_s1_reg``
+          * - -13.2
+            - 4
+            - ``u_axil/req_addr_reg[*]`` to ``u_ingest/g_lane[*].u_lane.g_cnt[*].count_reg[*]``
+          * - -7.9
+            - 1
+            - ``u_sequencer/now_apply_reg[*]`` to ``g_nco[*].u_nco.freq_hi_reg[*]``
+          * - -7.9
+            - 1
+            - ``u_sequencer/now_apply_reg[*]`` to ``g_nco[*].u_nco.rate_reg[*]``
+   * - Layout of the adaptive-loop registers at the default build
+       (``make pnr``)
+     - Not laid out after two attempts. Its 7,799 ports do not fit the
+       edge of its die: the pin placer found 2,276 places at the default
+       density and 7,776 at a core utilization of 4% (a die of about
+       750 um around). A die sized for the ports alone (3% or less) or pins
+       on more metal layers was not tried. Every other unit is laid out.
+
 Targets with little margin
 --------------------------
 
@@ -65,8 +196,15 @@ Targets with little margin
 Checks not run yet
 ------------------
 
-Formal proofs in CI, place and route (``make pnr``), equivalence of the
-routed netlist and the gate-level test from unknown state are not run yet.
+Formal proofs in CI are not run yet. Layout (``make pnr``) takes each
+top-level unit on its own, never the whole top level, leaves out the
+adaptive-loop registers (see Targets not met), and lays out the eight
+largest units only at the smallest build of the sweep, so the paths between
+units and the default sizes of those units are timed only in synthesis.
+Equivalence is proved for each routed unit at its layout size. No DRC beyond
+the router's own check and no LVS were run. The gate-level run (``make
+gates``) takes one listed test and the reset from unknown state, both at the
+smallest build.
 The bounded proof of the sequencer, time base and beam state rules (``make
 formal``, depth 20, about 15 minutes) is outside CI. The 200 SINR scenarios
 run outside CI (``make sinr-full``, about one minute on eight idle cores); CI
@@ -197,10 +335,10 @@ Weaknesses
        would give the solver wrong data. The solver only reads a beam after
        its result is complete, and an assertion guards the case.
    * - Area
-     - The spreader (about 766,000 cells) and the four correlator lanes
-       (about 800,000 cells, mostly 192 element multipliers per lane) are
-       each larger than the whole receive path, so layout will go unit by
-       unit.
+     - The spreader (about 800,000 cells), the correlator (about 850,000,
+       mostly 192 element multipliers per lane) and the combiner (about
+       500,000) are each larger than the whole receive path, so layout goes
+       unit by unit, and these three only at the smallest build.
    * - RAM-sized array in registers
      - The solves keep their vector store ``vec_reg`` (8,448 bits in the
        default build) in registers, outside the RAM wrappers, although it
@@ -278,99 +416,140 @@ Weaknesses
        top-level tests take about half of the work and the fault recheck
        about a third.
    * - Synthesis timing
-     - The full default build was synthesized once, before the timing
-       fixes (``make synth``): 2.9 million cells, the layout estimate met
-       by 25 ps, and the netlist timed with ideal clocks and no buffering
-       missed by 425.6 ps in the correlator. Synthesis builds every path
-       just fast enough for its own layout estimate and trades the rest for
-       area, so products and wide sums came out as ripple chains. The
-       synthesis constraints now carry a 300 ps setup margin, and the
-       second attempt synthesized each top-level unit on its own at the
-       default parameters after the fixes (``make synth-unit``, every data
-       port at 250 ps). The ideal-clock slack is against 2,500 ps, and the
-       layout estimate includes the margin. Three units still miss with
-       ideal clocks, by 37.0 ps at worst, and four miss the layout estimate
-       within the margin, so each would still meet 2,500 ps by it. The
-       full design was not synthesized again, because the run after the
-       coefficient copies ran out of memory at 11 GB, so the paths between
-       units are timed only at the unit ports. Hold is not timed, and place
-       and route has not been run.
+     - ``make synth`` builds the default build unit by unit, because the
+       whole design in one run needed more than 11 GB. Each top-level unit
+       is synthesized against the unit constraints (every port at 250 ps and
+       a 300 ps setup margin), the top level around them with the units as
+       black boxes, and the stitched netlist (3,383,505 cells, 543,315 um2)
+       is timed whole with ideal clocks at the slow corner, against
+       2,500 ps. The largest unit run took 2,701 MB and the stitched timing
+       3,522 MB. Two things part the stitched slack from a unit's own. A
+       path with logic on both sides of a unit port gets less than the
+       250 ps that each side assumed, so the paths between units fail
+       first. And the stitched timing estimates every wire from the area of
+       the whole design, which lengthens the short wires inside a unit (the
+       time base's frame boundary has +234.6 ps in its own run and
+       -397.7 ps stitched). Neither figure includes the buffers and sizes
+       that layout adds, and hold is timed only in layout. The table is
+       from the same run as the target above, and the last column counts
+       the failing endpoints of the unit, with those whose path starts in
+       another unit in parentheses.
 
        .. list-table::
           :header-rows: 1
 
           * - Unit
             - Cells
-            - Ideal-clock slack (ps)
-            - Layout estimate with margin (ps)
-            - Worst path
-          * - correlator
-            - 850,814
-            - -33.2
-            - -184
-            - element sample line into the element products of all four lanes
-          * - solver
-            - 428,260
-            - -37.0
-            - -116
-            - replayed CORDIC step of a Givens rotation, whose direction bit drives both rotations' adders
-          * - spreader
-            - 801,102
-            - -29.6
-            - +6
-            - element coefficient register into two products' recoders
-          * - combiner
-            - 501,410
-            - +38.6
-            - -11
-            - four-term sum of the complex multiplier
-          * - generator
-            - 61,111
-            - +219.3
-            - -14
-            - Lagrange tap product
+            - Own run (ps)
+            - Stitched (ps)
+            - Failing endpoints (between units)
+          * - AXI4-Lite slave
+            - 505
+            - +1625.8
+            - -346.0
+            - 86 (86)
+          * - registers
+            - 10,786
+            - +459.8
+            - -19.0
+            - 1 (1)
+          * - sequencer
+            - 27,426
+            - +226.7
+            - -178.7
+            - 145 (145)
           * - ingest
             - 66,779
             - +81.1
-            - +11
-            - gain copy into its product
-          * - rotator
-            - 13,332
-            - +151.9
-            - +8
-            - operand copy into its product
+            - -81.4
+            - 38 (4)
+          * - beam state
+            - 315
+            - +1815.2
+            - +129.8
+            - 0 (0)
+          * - adaptive-loop registers
+            - 10,608
+            - +966.2
+            - +656.1
+            - 0 (0)
+          * - navigation registers
+            - 933
+            - +1444.9
+            - +262.1
+            - 0 (0)
+          * - handover registers
+            - 782
+            - +1553.8
+            - -116.2
+            - 61 (61)
           * - geometry
             - 68,978
             - +194.8
-            - +3
-            - range CORDIC step
-          * - tracker
-            - 12,843
-            - +236.2
-            - +23
-            - automatic mode into the loop times
+            - +5.8
+            - 0 (0)
+          * - correlator
+            - 882,345
+            - +78.6
+            - -543.8
+            - 88 (88)
+          * - generator
+            - 61,050
+            - +215.5
+            - +107.6
+            - 0 (0)
           * - time base
             - 2,335
             - +234.6
-            - +2
-            - frame length into the next boundary
-          * - sequencer
-            - 27,822
-            - +252.1
-            - +10
-            - now into the insertion compare
+            - -397.7
+            - 35 (0)
+          * - coefficient banks
+            - 86,130
+            - +1000.6
+            - -439.2
+            - 2434 (2434)
+          * - beam output
+            - 2,353
+            - +1689.2
+            - +327.6
+            - 0 (0)
           * - handover
             - 6,079
             - +159.5
-            - +8
-            - direction into the re-steer step
-          * - coefficient banks
-            - 86,130
-            - +1,000.6
-            - +848
-            - bank write decode
-          * - registers, windows, slave, beam state and output, manual timer
-            - 26,976
+            - -391.0
+            - 6 (3)
+          * - tracker
+            - 12,843
+            - +236.2
+            - -177.4
+            - 16 (16)
+          * - solver
+            - 418,393
+            - +118.4
+            - +81.0
+            - 0 (0)
+          * - manual training timer
+            - 718
             - +269.7
-            - +30
-            - manual timer start tag
+            - -66.7
+            - 5 (0)
+          * - rotator
+            - 13,332
+            - +151.9
+            - -92.3
+            - 36 (0)
+          * - combiner
+            - 690,767
+            - +65.0
+            - +50.3
+            - 0 (0)
+          * - spreader
+            - 998,116
+            - +0.8
+            - +0.8
+            - 0 (0)
+          * - top level (NCOs and glue)
+            - 21,953
+            - +224.6
+            - -7.9
+            - 2 (2)

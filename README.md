@@ -84,10 +84,28 @@ page in `tools/`.
 | The same at `N_ELEM` 32 | 12,800 cycles or fewer | 12,107 cycles | `make test` (`adapt_train` with `N_ELEM=32`) |
 | Solver alone, four beams, first result request to last result | | 4,381 (N=4), 7,763 (N=16), 7,557 (N=23), 10,379 (N=32) cycles | `make units` (solver `interleave`) |
 | Output SINR against a float64 MVDR on the same snapshots and loading | within 0.5 dB on 95% of 200 scenarios | 200 of 200, largest difference 0.002 dB | `make sinr-full` (CI runs 24 with `make sinr`) |
-| Clock, ASAP7 slow corner, default build | 400 MHz | each unit on its own, synthesized with a 300 ps setup margin: ideal-clock worst slack -37.0 ps (solver), -33.2 ps (correlator), -29.6 ps (spreader), every other unit met; layout estimate, which includes the margin, -184 ps at worst (correlator), so no unit uses more than 184 ps of the margin | `make synth-unit` for each unit |
-| Size, default build | | 2,953,971 cells, summed over the units synthesized on their own | `make synth-unit` for each unit |
+| Clock, ASAP7 slow corner, default build, ideal clocks | 400 MHz | missed: the stitched netlist's worst setup slack is -543.8 ps and 2,953 of 586,119 endpoints fail, most on paths between units; every unit meets in its own run (+0.8 ps at worst, spreader); the failing paths are listed in the known issues | `make synth` |
+| Size, default build | | 3,383,505 cells, 584,960 registers, 543,315 um2 (the stitched netlist) | `make synth` |
+| Layout of each top-level unit on its own, ASAP7, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 20 of 21 units pass; worst setup slack +335.4 ps (WC, correlator), worst hold slack +12.8 ps (WC) and +14.3 ps (BC); the adaptive-loop registers were not laid out, because their 7,799 ports did not fit the die (known issues) | `make pnr` |
+| Equivalence of each routed unit with its RTL at the layout's sizes | proved | 20 of 20 routed units proved equal (exit 0) | `make pnr` |
+| Gate level, synthesized top level at `N_ELEM` 4, `N_BEAM` 1, `N_TAP` 1, `N_MAST` 16, cell models without timing | one top-level test passes; every control output known after reset from unknown state | `ctl_regs` (seed 118) passes all 5,899 checks of the reference model; all 13 control output bits are known in each of the 64 cycles after 8 cycles of reset | `make gates` |
 | Deliberate one-line faults | 48 drawn | 43 caught, 2 proved equivalent (`m16`, `m31`), 2 waived (`m23`, `m36`), 1 whose line is gone (`m46`) | `make mutants`, `make mutants-eqy` |
 | Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 3.90 Hz rms in the default build (frames of 1 ms, 5 ms window at closest approach); 3.24 Hz rms in the reduced build (4 elements, 3 beams, 1 tap, frames of 20,000 samples, 80,000-sample window); both with an exact mast table | `make test-long` (`nav_mast_pass_long`), `make test` (`nav_mast_pass`) |
+
+`make pnr` lays out each top-level unit on its own from one configuration
+and one set of unit constraints (`syn/`), with every port at 250 ps maximum
+and 50 ps (inputs) or 0 ps (outputs) minimum. The 13 units under about 40,000
+cells run at the default sizes: time base, AXI4-Lite slave, registers,
+adaptive-loop, navigation and handover registers, beam state, beam output,
+manual training timer, sequencer, rotator, tracker and handover. The eight
+larger units run at the smallest build of the sweep (`N_ELEM` 4, `N_BEAM` 1,
+`N_TAP` 1, `N_MAST` 16): coefficient banks, ingest, combiner, spreader,
+generator, geometry, correlator and solver. At that size the correlator
+still holds about 92,000 cells and the solver 84,000, and the correlator's
+training and snapshot memories are five RAM macros.
+The layout, equivalence and gate-level figures come from the RTL before the
+latest timing fixes of the correlator, solver and spreader, which only the
+synthesis figures include.
 
 The residual-frequency run in CI uses a reduced build and short frames so
 that it fits CI. The default build with 1 ms frames over a 5 ms window
