@@ -171,6 +171,16 @@ Targets not met
        density and 7,776 at a core utilization of 4% (a die of about
        750 um around). A die sized for the ports alone (3% or less) or pins
        on more metal layers was not tried. Every other unit is laid out.
+   * - One listed top-level test on the synthesized netlist (``make
+       gates``)
+     - The testbench no longer compiles against a netlist, because the
+       generator watch of the control tests reads ``gen_busy``,
+       ``gen_ready``, ``gen_wr_en``, ``gen_wr_beam`` and
+       ``gen_shift_wr_en`` inside ``u_dut``, and a flat netlist keeps none
+       of these nets. On the testbench before that watch was added,
+       ``ctl_regs`` (seed 118) passed all 5,899 checks of the reference
+       model on the netlist of the smallest build. The reset from unknown
+       state passes on the current netlist (395,654 cells).
 
 Targets with little margin
 --------------------------
@@ -335,10 +345,10 @@ Weaknesses
        would give the solver wrong data. The solver only reads a beam after
        its result is complete, and an assertion guards the case.
    * - Area
-     - The spreader (about 800,000 cells), the correlator (about 850,000,
-       mostly 192 element multipliers per lane) and the combiner (about
-       500,000) are each larger than the whole receive path, so layout goes
-       unit by unit, and these three only at the smallest build.
+     - The spreader (about 1,000,000 cells), the correlator (880,000,
+       mostly 192 element multipliers per lane) and the combiner (690,000)
+       are each larger than the whole receive path, so layout goes unit by
+       unit, and these three only at the smallest build.
    * - RAM-sized array in registers
      - The solves keep their vector store ``vec_reg`` (8,448 bits in the
        default build) in registers, outside the RAM wrappers, although it

@@ -88,7 +88,7 @@ page in `tools/`.
 | Size, default build | | 3,383,505 cells, 584,960 registers, 543,315 um2 (the stitched netlist) | `make synth` |
 | Layout of each top-level unit on its own, ASAP7, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 20 of 21 units pass; worst setup slack +335.4 ps (WC, correlator), worst hold slack +12.8 ps (WC) and +14.3 ps (BC); the adaptive-loop registers were not laid out, because their 7,799 ports did not fit the die (known issues) | `make pnr` |
 | Equivalence of each routed unit with its RTL at the layout's sizes | proved | 20 of 20 routed units proved equal (exit 0) | `make pnr` |
-| Gate level, synthesized top level at `N_ELEM` 4, `N_BEAM` 1, `N_TAP` 1, `N_MAST` 16, cell models without timing | one top-level test passes; every control output known after reset from unknown state | `ctl_regs` (seed 118) passes all 5,899 checks of the reference model; all 13 control output bits are known in each of the 64 cycles after 8 cycles of reset | `make gates` |
+| Gate level, synthesized top level at `N_ELEM` 4, `N_BEAM` 1, `N_TAP` 1, `N_MAST` 16, cell models without timing | one top-level test passes; every control output known after reset from unknown state | all 13 control output bits known in each of the 64 cycles after 8 cycles of reset; `ctl_regs` (seed 118) passed all 5,899 checks of the reference model on the testbench before its generator watch, which reads nets inside the design and so does not compile against a netlist (known issues) | `make gates` |
 | Deliberate one-line faults | 48 drawn | 43 caught, 2 proved equivalent (`m16`, `m31`), 2 waived (`m23`, `m36`), 1 whose line is gone (`m46`) | `make mutants`, `make mutants-eqy` |
 | Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 3.90 Hz rms in the default build (frames of 1 ms, 5 ms window at closest approach); 3.24 Hz rms in the reduced build (4 elements, 3 beams, 1 tap, frames of 20,000 samples, 80,000-sample window); both with an exact mast table | `make test-long` (`nav_mast_pass_long`), `make test` (`nav_mast_pass`) |
 
