@@ -15,15 +15,6 @@ Failing tests kept in the suite
 
    * - Test
      - What fails
-   * - ``adapt_phase`` (top level)
-     - The derotated beam output steps by 3.9e-3 turns (1.4 degrees) across
-       an adaptive swap and by 1.7e-3 turns across a fallback swap, against
-       the 3e-3 turns that the test allows. The generated banks meet the
-       generator's own rotation rule to 1.6e-7 turns. The step comes from
-       ``phi_meas`` and ``arg(w^H h)`` being measured on the training
-       sequence at an integer lag while the mast arrives between lags, so
-       they weight the channel by the training spectrum and not the data's.
-       No end-to-end bound is specified yet.
    * - ``trk_pass_10ms`` with 0.3 m navigation bias (tracker testbench)
      - 112 Hz rms over the testbench's 1.2 s window against the 50 Hz
        target (``make units``). The loop's analysis in the interface
@@ -206,17 +197,14 @@ Targets with little margin
 Checks not run yet
 ------------------
 
-Formal proofs in CI are not run yet. Layout (``make pnr``) takes each
-top-level unit on its own, never the whole top level, leaves out the
-adaptive-loop registers (see Targets not met), and lays out the eight
-largest units only at the smallest build of the sweep, so the paths between
-units and the default sizes of those units are timed only in synthesis.
-Equivalence is proved for each routed unit at its layout size. No DRC beyond
-the router's own check and no LVS were run. The gate-level run (``make
-gates``) takes one listed test and the reset from unknown state, both at the
-smallest build.
-The bounded proof of the sequencer, time base and beam state rules (``make
-formal``, depth 20, about 15 minutes) is outside CI. The 200 SINR scenarios
+Layout (``make pnr``) takes each top-level unit on its own, never the whole
+top level, leaves out the adaptive-loop registers (see Targets not met), and
+lays out the eight largest units only at the smallest build of the sweep, so
+the paths between units and the default sizes of those units are timed only
+in synthesis. Equivalence is proved for each routed unit at its layout size.
+No DRC beyond the router's own check and no LVS were run. The gate-level run
+(``make gates``) takes one listed test and the reset from unknown state, both
+at the smallest build. The 200 SINR scenarios
 run outside CI (``make sinr-full``, about one minute on eight idle cores); CI
 runs the first 24.
 
@@ -265,6 +253,21 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Channel vector off the correlation peak
+     - When the mast arrives between two lags, ``h`` and ``phi_meas1`` are
+       taken on the slope of the training sequence's correlation. The
+       Lagrange taps delay the highest frequencies of a full-band training
+       sequence by less than each element's ``d_e``, and the slope turns
+       that shortfall into an error of ``|h_e|`` that grows with ``d_e``. The
+       phase bound of the interface specification does not cover this bias.
+       In ``adapt_phase`` the mast arrives 0.3 samples after the lag and
+       ``|d_e|`` reaches 0.016 samples. There the bias adds to the thermal
+       error of ``h``, and the MVDR weights, whose white-noise gain
+       ``|w^H a| / (|w| |a|)`` is 0.046 to 0.065, pass both into the phase
+       step. The largest step of the five seeds is 77 % of its bound in the
+       simulator (``make test``) and 94 % in Verilator, where the same seeds
+       draw other scenarios. Taking ``h`` and ``phi_meas1`` at the fractional
+       peak would remove the bias, and is not built.
    * - Status timing left open
      - The reference model checks every ``INT_STAT`` bit it predicts, ``irq``
        and the status registers (``SEQ_STATUS``, ``LATE_TS``, ``LATE_CMD``,
@@ -336,6 +339,12 @@ Weaknesses
        not apply to a shadow that a run holds. A control-plane reset still
        stops a run and leaves part of its coefficients in the free shadow,
        so software must write the whole shadow before marking it ready.
+   * - Read-back of a rewritten generated bank
+     - Once the generator has written a bank, the reference model learns
+       that bank's coefficients and shifts from read-back for the rest of the
+       epoch, also after software has rewritten it as a shadow. Such reads
+       are then taken as given instead of checked against the writes, and
+       only the ``m_beam`` and ``m_elem`` samples after a swap check them.
    * - Solver inputs
      - A ``res_valid`` for a beam still being solved is ignored, and only a
        checker reports it. Unknown inputs (for example an unwritten training
@@ -369,12 +378,23 @@ Weaknesses
        netlist. The solver never reads there, which only the RAM checker
        guards.
    * - Deliberate faults waived
-     - ``m23`` (a padded operand of the adder tree that no legal build
-       has) and ``m36`` (a zero-extension width in the solver's
-       triangular solves) are waived. The extra zeros of ``m36`` are cut
-       back to the 64-bit argument of the leading-one search, so the fault
-       cannot change a value, but a complete equivalence proof of the whole
-       solve module did not finish.
+     - ``m23`` (a padded operand of the adder tree) is waived, because the
+       padded operand exists only in a single-operand tree and no legal
+       build has fewer than four combiner operands.
+   * - Formal proofs at small sizes
+     - The proofs of ``make formal`` hold at the sizes that the verification
+       plan gives for each job (a queue of 4 entries and a 16-bit time base
+       kept clear of its wrap, 2 beams and 4 CORDIC iterations for the
+       generator). At the built sizes the same rules run only as concurrent
+       assertions in simulation.
+   * - Rules without a proof
+     - The RAM ports that wait for other users have no progress proof: the
+       correlator's training-slot port, which waits while a lane reads the
+       slot, and its snapshot read port. The solver's arbiters are proved
+       at four beams only, because at three beams the proof tool reports
+       multiple drivers of the argument of the arbiter's rotation function
+       and stops. The combiner's valid path across swaps is checked in
+       simulation only.
    * - Transmit bank-select checks
      - ``tx_random`` and ``tx_timed`` swap every beam on one sample, so no
        check of theirs can tell a beam's transmit coefficient or gain
@@ -391,8 +411,7 @@ Weaknesses
        entries of the largest build (``N_ELEM=32``, ``N_BEAM=4``,
        ``N_TAP=5``) were not run because its bench was still compiling at
        the end of the run. Verilator draws other random values than the simulator for the same seed, so its runs
-       are further scenarios and not repeats (``adapt_phase``, a known failure
-       in the simulator, passes there).
+       are further scenarios and not repeats.
 
        Two faults of Verilator 5.052 are known, each with a reduced case.
        The first reads a signal declared inside a generate block from the
@@ -414,6 +433,11 @@ Weaknesses
        cycles, 144 s of CPU time) ends within the runner's 900 s limit only
        while it gets more than a sixth of a core, which is why it timed out
        on a loaded machine before.
+
+       The benches leave out ``a_applied_on_time``, the concurrent twin of
+       the sequencer's proof that a command applies exactly at its
+       timestamp, because Verilator 5.052 cannot carry a property's local
+       variable through a repetition. The simulator runs it.
    * - CI time
      - The test command runs lint, the model's own tests, every unit
        testbench case, 24 SINR scenarios, every top-level test, the
@@ -425,6 +449,16 @@ Weaknesses
        the Verilator lint of the largest build ended last. The
        top-level tests take about half of the work and the fault recheck
        about a third.
+
+       ``make formal`` and ``make mutants`` were timed on three job slots
+       while other work kept the load average of the eight cores between 40
+       and 75. ``make formal`` took 66 s and 126 s in two runs (about 100 s of
+       CPU time, the sequencer job last), so eight idle cores should need
+       about one minute.
+       ``make mutants`` took 1,322 s and 870 s in two runs (about 30 CPU
+       minutes). Its longest case, the equivalence proof of ``m36``, took
+       810 s and 507 s there but needs only about 110 s of CPU time, so eight
+       idle cores should need about five minutes.
    * - Synthesis timing
      - ``make synth`` builds the default build unit by unit, because the
        whole design in one run needed more than 11 GB. Each top-level unit

@@ -65,10 +65,11 @@ arithmetic, and the register header for software is `lsbf_regs.h`.
 | `make synth-unit UNIT=lsbf_correlator` | synthesis of one unit on its own with the unit constraints |
 | `make pnr` | synthesis, place and route at both corners, sign-off report and equivalence proof of every top-level unit on its own, outside CI |
 | `make gates` | the synthesized top level at a reduced size in the simulator: one listed top-level test, then reset from unknown state, outside CI |
-| `make mutants` | runs every deliberate one-line fault of `dv/mutants.tsv` without a catching test through the unit bench cases that compile its file, then the quick top-level tests, and records the catching test (`MUTANTS="m33 m44"` tries only those rows and leaves the table) |
-| `make mutants-eqy` | complete equivalence proofs of the faults that no test can catch |
+| `make mutants` | rechecks every row of the fault table `dv/mutants.tsv`: each caught deliberate fault against its catching test, each fault proved equivalent by its proof, and each row whose line is gone |
+| `make mutants-find` | searches a catching test for every row without a verdict, through the unit bench cases that compile its file and then the quick top-level tests, and records it (`MUTANTS="m33 m44"` tries only those rows and leaves the table) |
+| `make mutants-eqy` | the equivalence proofs of the faults that no test can catch, one after another |
 | `make vl-all` | the Verilator benches of every parameter set, every test on them, and line and branch coverage, outside CI |
-| `make formal` | bounded proof of the sequencer, time base and beam state rules (depth 20, outside CI) |
+| `make formal` | the proofs of `dv/formal` at small sizes: sequencer, time base and beam state, shadow ownership, beam output, AXI4-Lite progress and the solver's arbiters |
 
 The tools behind each target, with their versions, are named on the tools
 page in `tools/`.
@@ -89,7 +90,7 @@ page in `tools/`.
 | Layout of each top-level unit on its own, ASAP7, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 20 of 21 units pass; worst setup slack +335.4 ps (WC, correlator), worst hold slack +12.8 ps (WC) and +14.3 ps (BC); the adaptive-loop registers were not laid out, because their 7,799 ports did not fit the die (known issues) | `make pnr` |
 | Equivalence of each routed unit with its RTL at the layout's sizes | proved | 20 of 20 routed units proved equal (exit 0) | `make pnr` |
 | Gate level, synthesized top level at `N_ELEM` 4, `N_BEAM` 1, `N_TAP` 1, `N_MAST` 16, cell models without timing | one top-level test passes; every control output known after reset from unknown state | all 13 control output bits known in each of the 64 cycles after 8 cycles of reset; `ctl_regs` (seed 118) passed all 5,899 checks of the reference model on the testbench before its generator watch, which reads nets inside the design and so does not compile against a netlist (known issues) | `make gates` |
-| Deliberate one-line faults | 48 drawn | 43 caught, 2 proved equivalent (`m16`, `m31`), 2 waived (`m23`, `m36`), 1 whose line is gone (`m46`) | `make mutants`, `make mutants-eqy` |
+| Deliberate one-line faults | 48 drawn | 43 caught, 3 proved equivalent (`m16`, `m31`, `m36`), 1 waived (`m23`), 1 whose line is gone (`m46`); the 2 rows written for the transmit per-beam selects (`m49`, `m50`) caught by `tx_beam_selects` | `make mutants` |
 | Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 3.90 Hz rms in the default build (frames of 1 ms, 5 ms window at closest approach); 3.24 Hz rms in the reduced build (4 elements, 3 beams, 1 tap, frames of 20,000 samples, 80,000-sample window); both with an exact mast table | `make test-long` (`nav_mast_pass_long`), `make test` (`nav_mast_pass`) |
 
 `make pnr` lays out each top-level unit on its own from one configuration
