@@ -484,116 +484,139 @@ Weaknesses
 
           * - Unit
             - Cells
+            - Area (um2)
             - Own run (ps)
             - Stitched (ps)
             - Failing endpoints (between units)
           * - AXI4-Lite slave
             - 505
+            - 80
             - +1625.8
             - -346.0
             - 86 (86)
           * - registers
             - 10,786
+            - 1,507
             - +459.8
             - -19.0
             - 1 (1)
           * - sequencer
             - 27,426
+            - 3,703
             - +226.7
             - -178.7
             - 145 (145)
           * - ingest
             - 66,779
+            - 10,307
             - +81.1
             - -81.4
             - 38 (4)
           * - beam state
             - 315
+            - 41
             - +1815.2
             - +129.8
             - 0 (0)
           * - adaptive-loop registers
             - 10,608
+            - 1,347
             - +966.2
             - +656.1
             - 0 (0)
           * - navigation registers
             - 933
+            - 132
             - +1444.9
             - +262.1
             - 0 (0)
           * - handover registers
             - 782
+            - 114
             - +1553.8
             - -116.2
             - 61 (61)
           * - geometry
             - 68,978
+            - 12,230
             - +194.8
             - +5.8
             - 0 (0)
           * - correlator
             - 882,345
+            - 147,881
             - +78.6
             - -543.8
             - 88 (88)
           * - generator
             - 61,050
+            - 9,609
             - +215.5
             - +107.6
             - 0 (0)
           * - time base
             - 2,335
+            - 321
             - +234.6
             - -397.7
             - 35 (0)
           * - coefficient banks
             - 86,130
+            - 14,545
             - +1000.6
             - -439.2
             - 2434 (2434)
           * - beam output
             - 2,353
+            - 427
             - +1689.2
             - +327.6
             - 0 (0)
           * - handover
             - 6,079
+            - 869
             - +159.5
             - -391.0
             - 6 (3)
           * - tracker
             - 12,843
+            - 1,928
             - +236.2
             - -177.4
             - 16 (16)
           * - solver
             - 418,393
+            - 74,841
             - +118.4
             - +81.0
             - 0 (0)
           * - manual training timer
             - 718
+            - 93
             - +269.7
             - -66.7
             - 5 (0)
           * - rotator
             - 13,332
+            - 2,022
             - +151.9
             - -92.3
             - 36 (0)
           * - combiner
             - 690,767
+            - 105,908
             - +65.0
             - +50.3
             - 0 (0)
           * - spreader
             - 998,116
+            - 151,104
             - +0.8
             - +0.8
             - 0 (0)
           * - top level (NCOs and glue)
             - 21,953
+            - 4,307
             - +224.6
             - -7.9
             - 2 (2)
