@@ -27,7 +27,9 @@ foreach {corner tag} {WC SS BC FF} {
 read_db $results/6_final.odb
 read_sdc $results/6_final.sdc
 source $platform/setRC.tcl
-extract_parasitics -for_timing -ext_model_file $platform/rcx_patterns.rules
+extract_parasitics -ext_model_file $platform/rcx_patterns.rules
+write_spef $out/$top.spef
+read_spef $out/$top.spef
 puts "pnr: design $top"
 
 # Count cells and area
