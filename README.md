@@ -106,7 +106,10 @@ still holds about 92,000 cells and the solver 84,000, and the correlator's
 training and snapshot memories are five RAM macros.
 The layout, equivalence and gate-level figures come from the RTL before the
 latest timing fixes of the correlator, solver and spreader, which only the
-synthesis figures include.
+synthesis figures include. The correlator alone was laid out and proved again
+after its multiplier fixes: 93,081 cells, every net routed, no router DRC
+violation, worst setup slack +379.5 ps (WC) and worst hold slack +11.3 ps
+(BC), proved equal to its RTL.
 
 The residual-frequency run in CI uses a reduced build and short frames so
 that it fits CI. The default build with 1 ms frames over a 5 ms window
