@@ -61,8 +61,10 @@ arithmetic, and the register header for software is `lsbf_regs.h`.
 | `make units` | every case of the unit testbenches of the solver, correlator, generator, spreader, geometry predictor, scheduler and tracker, in one pool (`python3 dv/units.py --bench corr` runs one bench) |
 | `make sinr-full` | all 200 SINR scenarios against a float64 MVDR, outside CI |
 | `make test-long` | the largest builds and the 5 ms residual-frequency run, outside CI |
-| `make synth` | synthesis of the whole design for ASAP7 at 400 MHz with the timing summary |
+| `make synth` | synthesis of the default build for ASAP7 at 400 MHz, unit by unit, and timing of the stitched netlist with a summary per unit (`SYNTH_JOBS=2` runs two units at once) |
 | `make synth-unit UNIT=lsbf_correlator` | synthesis of one unit on its own with the unit constraints |
+| `make pnr` | synthesis, place and route at both corners, sign-off report and equivalence proof of every top-level unit on its own, outside CI |
+| `make gates` | the synthesized top level at a reduced size in the simulator: one listed top-level test, then reset from unknown state, outside CI |
 | `make mutants` | rechecks every row of the fault table `dv/mutants.tsv`: each caught deliberate fault against its catching test, each fault proved equivalent by its proof, and each row whose line is gone |
 | `make mutants-find` | searches a catching test for every row without a verdict, through the unit bench cases that compile its file and then the quick top-level tests, and records it (`MUTANTS="m33 m44"` tries only those rows and leaves the table) |
 | `make mutants-eqy` | the equivalence proofs of the faults that no test can catch, one after another |
@@ -84,11 +86,32 @@ page in `tools/`.
 | The same at `N_ELEM` 32 | 12,800 cycles or fewer | 12,107 cycles | `make test` (`adapt_train` with `N_ELEM=32`) |
 | Solver alone, four beams, first result request to last result | | 4,381 (N=4), 7,763 (N=16), 7,557 (N=23), 10,379 (N=32) cycles | `make units` (solver `interleave`) |
 | Output SINR against a float64 MVDR on the same snapshots and loading | within 0.5 dB on 95% of 200 scenarios | 200 of 200, largest difference 0.002 dB | `make sinr-full` (CI runs 24 with `make sinr`) |
-| Clock, ASAP7 slow corner, default build | 400 MHz | each unit on its own, synthesized with a 300 ps setup margin: ideal-clock worst slack -37.0 ps (solver), -33.2 ps (correlator), -29.6 ps (spreader), every other unit met; layout estimate, which includes the margin, -184 ps at worst (correlator), so no unit uses more than 184 ps of the margin | `make synth-unit` for each unit |
-| Size, default build | | 2,953,971 cells, summed over the units synthesized on their own | `make synth-unit` for each unit |
+| Clock, ASAP7 slow corner, default build, ideal clocks | 400 MHz | missed: the stitched netlist's worst setup slack is -543.8 ps and 2,953 of 586,119 endpoints fail, most on paths between units; every unit meets in its own run (+0.8 ps at worst, spreader); the failing paths are listed in the known issues | `make synth` |
+| Size, default build | | 3,383,505 cells, 584,960 registers, 543,315 um2 (the stitched netlist) | `make synth` |
+| Layout of each top-level unit on its own, ASAP7, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 20 of 21 units pass; worst setup slack +335.4 ps (WC, correlator), worst hold slack +12.8 ps (WC) and +14.3 ps (BC); the adaptive-loop registers were not laid out, because their 7,799 ports did not fit the die (known issues) | `make pnr` |
+| Equivalence of each routed unit with its RTL at the layout's sizes | proved | 20 of 20 routed units proved equal (exit 0) | `make pnr` |
+| Gate level, synthesized top level at `N_ELEM` 4, `N_BEAM` 1, `N_TAP` 1, `N_MAST` 16, cell models without timing | one top-level test passes; every control output known after reset from unknown state | all 13 control output bits known in each of the 64 cycles after 8 cycles of reset; `ctl_regs` (seed 118) passed all 5,899 checks of the reference model on the testbench before its generator watch, which reads nets inside the design and so does not compile against a netlist (known issues) | `make gates` |
 | Line and branch coverage of the RTL, each point once in the source over the builds of the run | 90% of lines and 90% of branches, every cover point of the verification plan hit | 98.6% of lines and 97.6% of branches; 95.2% and 95.2% counted in each instance of the default build; 23 of 26 cover points hit (three solver fallback causes missed), so the target fails; `cov_fallback_unloaded` now passes, so its zero diagonal without loading counts, but it is not merged into these figures | `make coverage` |
 | Deliberate one-line faults | 48 drawn | 43 caught, 3 proved equivalent (`m16`, `m31`, `m36`), 1 waived (`m23`), 1 whose line is gone (`m46`); the 2 rows written for the transmit per-beam selects (`m49`, `m50`) caught by `tx_beam_selects` | `make mutants` |
 | Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 3.90 Hz rms in the default build (frames of 1 ms, 5 ms window at closest approach); 3.24 Hz rms in the reduced build (4 elements, 3 beams, 1 tap, frames of 20,000 samples, 80,000-sample window); both with an exact mast table | `make test-long` (`nav_mast_pass_long`), `make test` (`nav_mast_pass`) |
+
+`make pnr` lays out each top-level unit on its own from one configuration
+and one set of unit constraints (`syn/`), with every port at 250 ps maximum
+and 50 ps (inputs) or 0 ps (outputs) minimum. The 13 units under about 40,000
+cells run at the default sizes: time base, AXI4-Lite slave, registers,
+adaptive-loop, navigation and handover registers, beam state, beam output,
+manual training timer, sequencer, rotator, tracker and handover. The eight
+larger units run at the smallest build of the sweep (`N_ELEM` 4, `N_BEAM` 1,
+`N_TAP` 1, `N_MAST` 16): coefficient banks, ingest, combiner, spreader,
+generator, geometry, correlator and solver. At that size the correlator
+still holds about 92,000 cells and the solver 84,000, and the correlator's
+training and snapshot memories are five RAM macros.
+The layout, equivalence and gate-level figures come from the RTL before the
+latest timing fixes of the correlator, solver and spreader, which only the
+synthesis figures include. The correlator alone was laid out and proved again
+after its multiplier fixes: 93,081 cells, every net routed, no router DRC
+violation, worst setup slack +379.5 ps (WC) and worst hold slack +11.3 ps
+(BC), proved equal to its RTL.
 
 The residual-frequency run in CI uses a reduced build and short frames so
 that it fits CI. The default build with 1 ms frames over a 5 ms window
