@@ -183,7 +183,7 @@ gates: $(GATES_DIR)/synth/done
 	  for (i = 1; i <= count; i++) { split(items[i], pair, "="); print "  parameter " pair[1] " = " pair[2] ";" } \
 	  done = 1 }' $(GATES_DIR)/synth/lsbf_top.v > $(GATES_DIR)/lsbf_top.v
 	printf '%s\n' +incdir+rtl $(GATES_DIR)/lsbf_top.v $(GATES_CELLS) "-f $(MACRO_LIST)" > $(GATES_DIR)/gates.f
-	grep -v sva.f $(TB_LIST) > $(GATES_DIR)/tb.f
+	{ echo +define+LSBF_NETLIST; grep -v sva.f $(TB_LIST); } > $(GATES_DIR)/tb.f
 	$(PYTHON) dv/run_tests.py --jobs 1 --build $(GATES_DIR)/tests --sim "$(SIM_RUN) $(SIM_GATES)" --rinit "" \
 	  --rtl $(GATES_DIR)/gates.f --tb $(GATES_DIR)/tb.f $(GATES_TEST)
 	@echo "gates: reset from unknown state"
@@ -214,7 +214,7 @@ mutants-find:
 mutants:
 	$(PYTHON) dv/mutants.py check --jobs $(JOBS) --build $(BUILD)/mutants \
 	  --sim "$(SIM_RUN)" --sim-build "$(SIM_BUILD)" --rinit "$(SIM_RINIT)" \
-	  --unit-rinit "$(call rinit_of,{module})"
+	  --unit-rinit "$(call rinit_of,{module})" $(if $(MUTANTS),--only $(MUTANTS))
 
 # Equivalence proofs of the rows named, one after another
 EQY_MUTANTS ?= m16 m31 m36

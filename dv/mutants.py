@@ -376,7 +376,7 @@ def gone_case(row, args):
 
 def check(args):
     """Recheck every row: caught rows against their test, equivalent rows by their proof."""
-    rows = read_table()
+    rows = [row for row in read_table() if not args.only or row["id"] in args.only]
     cases = []
     waived = []
     open_rows = []
@@ -463,6 +463,7 @@ def main():
     sim_arguments(check_parser)
     proof_arguments(check_parser)
     check_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants"))
+    check_parser.add_argument("--only", nargs="*", default=[], help="recheck only these rows")
     prove_parser = sub.add_parser("prove", help="prove rows equivalent with their jobs in dv/formal")
     prove_parser.add_argument("rows", nargs="+")
     prove_parser.add_argument("--build", default=os.path.join(ROOT, "build/mutants-eqy"))

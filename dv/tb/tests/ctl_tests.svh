@@ -2727,6 +2727,7 @@ longint ctl_gen_last_write[4];
 int ctl_gen_writes[4];
 logic [3:0] ctl_gen_busy_last = '0;
 
+`ifndef LSBF_NETLIST
 always @(posedge clk) begin
   longint c;
   logic [3:0] busy;
@@ -2746,6 +2747,12 @@ always @(posedge clk) begin
     ctl_gen_busy_last = busy;
   end
 end
+`else
+// Stop a test that needs the generator's signals, which a netlist does not keep
+always @(posedge clk) begin
+  if (ctl_gen_watch) $fatal(1, "the generator watch reads signals inside the design and cannot run on a netlist");
+end
+`endif
 
 function automatic void ctl_gen_clear();
   for (int b = 0; b < 4; b++) begin
