@@ -4,7 +4,8 @@ Landshut-BF design review
 The architecture was reviewed before design work by reviewers who had no part
 in it and had only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second reading of the
-plan against the requirements added cases 14 to 19. The table gives each
+plan against the requirements added cases 14 to 19, and case 20 comes
+from a weakness that the first release listed in its known issues. The table gives each
 failing case, its severity, the fix in the design and the test or run that
 covers it. A finding whose test fails or is missing is also listed in the
 known issues.
@@ -185,3 +186,16 @@ known issues.
        and nothing applies meanwhile, so applied commands land first and the
        rest are cancelled.
      - ``ctl_tsload_lead``
+   * - 20
+     - Software marking a shadow ready while the generator wrote it stopped
+       the run and left a bank of mixed coefficients in the ready state,
+       from which a swap made it active.
+     - high
+     - A generator run holds its beam's shadow from its start cycle to its
+       ready mark. Meanwhile a ``SHADOW_CTRL.READY`` bit of that beam and
+       every coefficient or shift write to it get ``SLVERR`` and change
+       nothing, and the run marks the shadow ready itself.
+     - ``ctl_shadow_gen`` (marks judged before the start, in the start
+       cycle, before and among the writes, in the last write, in the ready
+       mark and after it), generator testbench ``gen_abort``, the shadow
+       ownership proof of ``make formal``

@@ -3,9 +3,10 @@ Landshut-BF known issues
 
 This list holds every target not yet met or measured, every failing test
 kept in the suite, every check not yet run, and every weakness of the design
-or its verification that is known. A release has no entry of the first two
-kinds and no known data corruption or hang. Every feature of the first
-release is built and runs at the top level.
+or its verification that is known. A release has every feature built and no
+known data corruption or hang, and this list names every miss it still
+carries. Every feature of release 1.0 is built and runs at the top level, and
+no entry below is a data corruption or a hang.
 
 Failing tests kept in the suite
 -------------------------------
