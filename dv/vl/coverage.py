@@ -93,7 +93,9 @@ def cover_points(path):
         page = fields.get("page", "")
         if not page.startswith("v_user/") or not fields.get("f", "").startswith(COVER_PREFIX):
             continue
-        name = f"{page.split('/', 1)[1]}.{fields.get('o', '?')}"
+        # Drop the suffix of a module elaborated with other parameters (lsbf_solver_cover__N4)
+        module = page.split("/", 1)[1].split("__", 1)[0]
+        name = f"{module}.{fields.get('o', '?')}"
         hits[name] = hits.get(name, 0) + count
     return hits
 
