@@ -278,6 +278,8 @@ endtask
 
 task automatic run_named(input string test);
   case (test)
+    // Keep only the fallback case in the coverage build, whose C++ is otherwise too large to compile
+`ifndef SOLVER_FALLBACK_ONLY
     // Random covariances with interferers on every beam
     "random_cov": begin
       for (int b = 0; b < N_BEAM; b++)
@@ -310,6 +312,8 @@ task automatic run_named(input string test);
       expect_outcome(0, 1'b1, 1'b1);
     end
 
+`endif
+
     // Each fallback cause: zero channel vector, zero energy and an exponent
     // below the range; the lowest channel exponent still solves
     "fallback": begin
@@ -340,6 +344,7 @@ task automatic run_named(input string test);
       if (N_BEAM > 3) check_weights(3);
     end
 
+`ifndef SOLVER_FALLBACK_ONLY
     // The smallest loading with random covariances and strong interferers
     "low_load": begin
       for (int b = 0; b < N_BEAM; b++) begin
@@ -383,6 +388,7 @@ task automatic run_named(input string test);
       solve_all();
       for (int b = 0; b < N_BEAM; b++) check_weights(b);
     end
+`endif
 
     default: $fatal(1, "unknown test %s", test);
   endcase
