@@ -67,9 +67,9 @@ run outside CI (``make sinr-full``, about one minute on eight idle cores); CI
 runs the first 24.
 
 Line and branch coverage is measured in CI with ``make coverage``, on
-Verilator benches of the default build and of the scheduler and tracker
-testbenches, and counted once per source point over those builds (see the
-verification plan, Coverage). Two kinds of points are left out, each for a
+Verilator benches of the default build and of the scheduler, tracker and
+solver testbenches, and counted once per source point over those builds
+(see the verification plan, Coverage). Two kinds of points are left out, each for a
 reason. The testbench, the checkers and the macro models are switched off in
 ``dv/vl/coverage.vlt``, because no design test is meant to close them.
 Functions that are called only in parameter declarations or from other such
@@ -86,20 +86,19 @@ coverage script finds them in the source and names them in its output
    * - Each point once in the source, over every build of the run (the
        target's figure, 90% each)
      - 98.6% (1,201 of 1,218)
-     - 97.6% (1,452 of 1,487)
+     - 97.8% (1,454 of 1,487)
    * - Each point in each instance of the default build
      - 95.2% (1,403 of 1,473)
      - 95.2% (1,555 of 1,633)
 
-These figures come from 82 passed top-level tests of the default build (the
-known failure ``cov_fallback_unloaded`` adds nothing) and the 24 scheduler
-and tracker testbench cases of ``dv/vl/coverage.list``. One run of the
-coverage script (the one ``make coverage`` runs) took 74 of the top-level
-tests and the testbench cases. The other eight entries (``adapt_phase``
-320 to 323, ``ctl_shadow_gen``, ``tx_beam_selects``) came into the test
-lists later and ran on the same bench in a second run, and merging them
-changed no figure. Counted once in the source, the lowest files are ``lsbf_ho_decide.v`` (78% of lines: the
-clamps of the speed to plus or minus 2,048 m/s are never reached),
+These figures come from one run of the coverage script that ``make
+coverage`` runs, over every entry of ``dv/vl/coverage.list``: 82 passed
+top-level tests of the default build (the known failure
+``cov_fallback_unloaded`` adds nothing), the 24 scheduler and tracker
+testbench cases and the solver testbench's ``fallback`` case at ``N_ELEM`` 4.
+Counted once in the source, the lowest files are ``lsbf_ho_decide.v`` (78%
+of lines: the clamps of the speed to plus or minus 2,048 m/s are never
+reached),
 ``lsbf_coef_gen_scale.v`` (84%), ``lsbf_coef_gen_req.v`` (89%),
 ``lsbf_geo_extrap.v`` (90%) and ``lsbf_geo_beam.v`` (93%).
 ``lsbf_tracker.v`` reaches 98% of lines and 87% of branches with its
@@ -111,11 +110,12 @@ instance of the default build, the lowest are ``lsbf_beam_bits.vh`` (58%),
 them. No test was added for the generator's scaling or for the speed
 clamps of the scheduler.
 
-Of the 26 cover points, 23 are hit. ``make coverage`` therefore fails on
-three solver fallback causes: ``E = 0`` and ``W_EXP`` out of range, which only
-the solver's testbench reaches and which does not run in Verilator, and the
-zero diagonal without loading, whose test ``cov_fallback_unloaded`` is a
-known failure of the reference model, so its run is not merged.
+Of the 26 cover points, 25 are hit. ``make coverage`` therefore fails on
+one solver fallback cause, the zero diagonal without loading
+(``c_fallback_unloaded``), whose test ``cov_fallback_unloaded`` is a known
+failure of the reference model, so its run is not merged. ``E = 0`` and
+``W_EXP`` out of range are hit once each, by the solver testbench's
+``fallback`` case.
 
 ``lsbf_spreader.v`` holds only structure, and ``lsbf_ram_sp.v`` keeps its
 statements in the branch of a generate that uses registers instead of a
@@ -126,18 +126,19 @@ testbench builds but fails its checks in every case under Verilator (76
 failures in ``gen_steer``, among them Lagrange taps that differ from the
 specification and receive gains far out of range), although it passes in the
 simulator. The cause was not looked for, and no generator bench case runs in
-``make coverage``. The solver's testbench generates one C++ source of 170 MB.
-Its compile at ``-O2`` was killed after 23 minutes on the shared machine,
-and a second attempt without optimization was stopped to leave memory for
-the default bench, so the solver's fallback causes ``E = 0`` and ``W_EXP``
-out of range are not reached by ``make coverage``. The other
-parameter sets of the test lists run only in ``make vl-all``, outside CI.
+``make coverage``. The solver's testbench runs there with its ``fallback``
+case alone, built at ``N_ELEM`` 4 without the other case bodies. With every
+case body it generates one C++ source of 170 MB, whose compile at ``-O2`` was
+killed after 23 minutes on the shared machine, so its other cases do not run
+in Verilator. The other parameter sets of the test lists run only in ``make
+vl-all``, outside CI.
 
-The run took 1,438 s of CPU time in all and 1,050 s on a shared machine
-whose load stayed far above eight: 662 s to build the default bench on four
-jobs (874 s of CPU time, 2.4 GB at most) and 387 s for the 99 cases on two
-jobs. The eight later entries took 57 s more on two jobs. The scheduler's
-and tracker's benches were already built (69 s and about 45 s of CPU time). Eight idle cores should need about seven minutes,
+The run took 902 s on a shared machine whose load stayed far above eight,
+with one build at a time on four jobs and two simulations at a time. The
+builds took 522 s: the default bench 454 s (816 s of CPU time, 2.4 GB at
+most), and the scheduler's, solver's and tracker's benches 59 s, 69 s and
+36 s of CPU time (0.9 GB at most for the solver's). The 108 cases took
+374 s. Eight idle cores should need about seven minutes,
 bounded by the single-threaded Verilator step of the default build, but
 ``make coverage`` has not been timed on an idle machine.
 

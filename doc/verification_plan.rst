@@ -506,8 +506,11 @@ Line and branch coverage of the RTL is measured in Verilator, which runs the
 same testbench and unit testbenches (the simulator counts no coverage).
 ``make coverage`` builds one Verilator bench for each parameter set that its
 tests need, runs the tests named in ``dv/vl/coverage.list`` (every top-level
-entry of the default build and the scheduler and tracker testbench cases
-listed there), merges the coverage of the passed runs and checks it. A file
+entry of the default build and the scheduler, tracker and solver testbench
+cases listed there), merges the coverage of the passed runs and checks it.
+The solver's testbench is built with its ``fallback`` case alone
+(``SOLVER_FALLBACK_ONLY``), because the bodies of all its cases make a C++
+source too large to compile in a few minutes. A file
 of the RTL file list that shows no point, because it holds only structure or
 its statements sit in a branch of a generate that the default build does not
 take, is named in the output.
@@ -598,10 +601,10 @@ late when it is refused as late.
      - each fallback cause of the solver: weak training, ``q = 0``,
        ``E = 0``, a zero diagonal or overflow with ``LOAD = 0``, and
        ``W_EXP`` out of range
-     - ``cov_fallback_weak``, ``nav_handover`` (``q = 0``),
-       ``cov_fallback_unloaded`` (a known failure, so its hit is not
-       counted); ``E = 0`` and ``W_EXP`` out of range are reached only by
-       the solver testbench (``fallback``), which does not run in Verilator
+     - ``cov_fallback_weak``, ``nav_handover`` (``q = 0``), ``fallback`` at
+       ``N_ELEM`` 4 (solver testbench: ``q = 0``, ``E = 0`` and ``W_EXP``
+       out of range), ``cov_fallback_unloaded`` (a known failure, so its hit
+       is not counted)
 
 The scheduler and the tracker cannot issue a late command: the scheduler
 times a swap at least 32 samples ahead and its map commands at the boundary

@@ -66,7 +66,7 @@ arithmetic, and the register header for software is `lsbf_regs.h`.
 | `make mutants` | rechecks every row of the fault table `dv/mutants.tsv`: each caught deliberate fault against its catching test, each fault proved equivalent by its proof, and each row whose line is gone |
 | `make mutants-find` | searches a catching test for every row without a verdict, through the unit bench cases that compile its file and then the quick top-level tests, and records it (`MUTANTS="m33 m44"` tries only those rows and leaves the table) |
 | `make mutants-eqy` | the equivalence proofs of the faults that no test can catch, one after another |
-| `make coverage` | line and branch coverage of the RTL and the verification plan's cover points, on Verilator benches of the default build and the scheduler and tracker testbenches running the tests of `dv/vl/coverage.list`; fails below 90% or on a cover point not hit |
+| `make coverage` | line and branch coverage of the RTL and the verification plan's cover points, on Verilator benches of the default build and the scheduler, tracker and solver testbenches running the tests of `dv/vl/coverage.list`; fails below 90% or on a cover point not hit |
 | `make vl-all` | the Verilator benches of every parameter set, every test on them, and line and branch coverage, outside CI |
 | `make formal` | the proofs of `dv/formal` at small sizes: sequencer, time base and beam state, shadow ownership, beam output, AXI4-Lite progress and the solver's arbiters |
 
@@ -86,7 +86,7 @@ page in `tools/`.
 | Output SINR against a float64 MVDR on the same snapshots and loading | within 0.5 dB on 95% of 200 scenarios | 200 of 200, largest difference 0.002 dB | `make sinr-full` (CI runs 24 with `make sinr`) |
 | Clock, ASAP7 slow corner, default build | 400 MHz | each unit on its own, synthesized with a 300 ps setup margin: ideal-clock worst slack -37.0 ps (solver), -33.2 ps (correlator), -29.6 ps (spreader), every other unit met; layout estimate, which includes the margin, -184 ps at worst (correlator), so no unit uses more than 184 ps of the margin | `make synth-unit` for each unit |
 | Size, default build | | 2,953,971 cells, summed over the units synthesized on their own | `make synth-unit` for each unit |
-| Line and branch coverage of the RTL, each point once in the source over the builds of the run | 90% of lines and 90% of branches, every cover point of the verification plan hit | 98.6% of lines and 97.6% of branches; 95.2% and 95.2% counted in each instance of the default build; 23 of 26 cover points hit (three solver fallback causes missed), so the target fails | `make coverage` |
+| Line and branch coverage of the RTL, each point once in the source over the builds of the run | 90% of lines and 90% of branches, every cover point of the verification plan hit | 98.6% of lines and 97.8% of branches; 95.2% and 95.2% counted in each instance of the default build; 25 of 26 cover points hit (the solver's fallback on a zero diagonal without loading missed), so the target fails | `make coverage` |
 | Deliberate one-line faults | 48 drawn | 43 caught, 3 proved equivalent (`m16`, `m31`, `m36`), 1 waived (`m23`), 1 whose line is gone (`m46`); the 2 rows written for the transmit per-beam selects (`m49`, `m50`) caught by `tx_beam_selects` | `make mutants` |
 | Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 3.90 Hz rms in the default build (frames of 1 ms, 5 ms window at closest approach); 3.24 Hz rms in the reduced build (4 elements, 3 beams, 1 tap, frames of 20,000 samples, 80,000-sample window); both with an exact mast table | `make test-long` (`nav_mast_pass_long`), `make test` (`nav_mast_pass`) |
 
