@@ -16,3 +16,4 @@ dv/sva/lsbf_handover_sva.sv
 dv/sva/lsbf_tracker_sva.sv
 dv/sva/lsbf_solver_sva.sv
 dv/sva/lsbf_formal_sva.sv
+dv/sva/lsbf_steer_sva.sv

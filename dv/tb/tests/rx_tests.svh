@@ -741,6 +741,10 @@ task automatic rx_test_nco_continuity();
   logic [63:0] landed;
   logic [63:0] start;
   logic [31:0] data;
+  logic [31:0] phase_first;
+  longint unsigned read_first;
+  longint unsigned read_span;
+  longint advance;
   real limit;
 
   rx_setup(0, 14, {18'd0, 18'd65535});
@@ -768,6 +772,18 @@ task automatic rx_test_nco_continuity();
   reg_read(beam_addr(0, OFS_NCO_RATE), data);
   if (data !== 32'd0) $error("rx: NCO_RATE %08h after the last load", data);
   for (int b = 0; b < N_BEAM; b++) reg_read(beam_addr(b, OFS_NCO_PHASE), data);
+
+  // Check that two phase reads 200 cycles apart differ by the frequency times their distance
+  reg_read(beam_addr(0, OFS_NCO_PHASE), phase_first);
+  read_first = cyc_now();
+  repeat (200) @(posedge clk);
+  reg_read(beam_addr(0, OFS_NCO_PHASE), data);
+  read_span = cyc_now() - read_first;
+  advance = longint'(data - phase_first);
+
+  // Allow four cycles either way, because the master's ready delays move the read's end
+  if (advance < longint'(read_span - 4) * 2147484 || advance > longint'(read_span + 4) * 2147484)
+    $error("rx: NCO_PHASE advanced by %0d over about %0d cycles at 2147484 a cycle", advance, read_span);
   u_sink.stop_capture();
 
   // Phase steps stay within the largest frequency reached, 2.3 MHz
