@@ -163,16 +163,6 @@ Targets not met
        density and 7,776 at a core utilization of 4% (a die of about
        750 um around). A die sized for the ports alone (3% or less) or pins
        on more metal layers was not tried. Every other unit is laid out.
-   * - One listed top-level test on the synthesized netlist (``make
-       gates``)
-     - The testbench no longer compiles against a netlist, because the
-       generator watch of the control tests reads ``gen_busy``,
-       ``gen_ready``, ``gen_wr_en``, ``gen_wr_beam`` and
-       ``gen_shift_wr_en`` inside ``u_dut``, and a flat netlist keeps none
-       of these nets. On the testbench before that watch was added,
-       ``ctl_regs`` (seed 118) passed all 5,899 checks of the reference
-       model on the netlist of the smallest build. The reset from unknown
-       state passes on the current netlist (395,654 cells).
 
 Targets with little margin
 --------------------------
@@ -437,7 +427,27 @@ Weaknesses
    * - Deliberate faults waived
      - ``m23`` (a padded operand of the adder tree) is waived, because the
        padded operand exists only in a single-operand tree and no legal
-       build has fewer than four combiner operands.
+       build has fewer than four combiner operands. ``m59`` (the reset value
+       of the register read's coefficient flag) is waived, because the first
+       read overwrites the flag before it can be acknowledged and the read
+       data is taken only with the acknowledge. A proof that pairs the
+       registers of both copies cannot close on it, since they differ in
+       reset, and no proof under the read protocol was written.
+   * - ``NCO_PHASE`` reads
+     - The interface specification samples the phase at the read without
+       naming the cycle, so the reference model leaves ``NCO_PHASE`` reads
+       unchecked. ``rx_nco_continuity`` checks that two reads 200 cycles
+       apart differ by the loaded frequency times their distance, within
+       four cycles.
+   * - Steering source in automatic mode
+     - The model judges every generated bank with the direction that the
+       generator was given, so a wrong choice between the geometry and the
+       ``DIR`` register reaches no port check. The bound checker
+       ``a_steer_from_geometry`` holds the rule of the interface
+       specification (a beam with ``AUTO`` set, and in automatic mode every
+       beam assigned to a mast, follows the geometry predictor) in every
+       simulation, and the geometry's own accuracy is checked only in the
+       geometry testbench.
    * - Formal proofs at small sizes
      - The proofs of ``make formal`` hold at the sizes that the verification
        plan gives for each job (a queue of 4 entries and a 16-bit time base

@@ -473,7 +473,10 @@ were drawn with ``shuf`` from the operator list of ``dv/mutants.py``. Rows
 ``m49`` and ``m50`` were written for the transmit per-beam selects: in the
 first every beam's transmit coefficient bank select, and in the second its
 transmit gain select, is taken from beam 0. ``tx_beam_selects`` catches
-both.
+both. Rows ``m51`` to ``m70`` were drawn with the same script, a fault in a
+condition or flag and a fault in a value in each file that the exact status
+timing and the generator's hold on its shadow changed (11 rows in control
+logic, 9 in values).
 
 ``make mutants`` rechecks every row. A caught row must fail its catching
 test again, a row proved equivalent must pass its proof again, and a row
@@ -489,13 +492,18 @@ has no verdict yet.
    * - Verdict
      - Rows
    * - Caught by the recorded test
-     - 45 (``m49`` and ``m50`` by ``tx_beam_selects``)
+     - 62 (``m49`` and ``m50`` by ``tx_beam_selects``, ``m62`` by the phase
+       reads of ``rx_nco_continuity``, ``m69`` by the steering checker in
+       ``nav_handover``)
    * - Equivalent, proved by induction
      - ``m16`` (complex multiplier, default widths), ``m31`` (1R1W RAM
        wrapper, the four one-row macro sizes), ``m36`` (triangular solves,
-       4 elements and 1 beam)
+       4 elements and 1 beam), ``m66`` (generator request stage, 4 elements
+       and 1 beam), ``m67`` (generator, 4 elements, 1 beam and 1 tap)
    * - Waived
-     - ``m23``, a padded adder-tree operand that no legal build has
+     - ``m23``, a padded adder-tree operand that no legal build has, and
+       ``m59``, a reset value that the first read overwrites before it is
+       used
    * - Line gone
      - ``m46``
 

@@ -90,9 +90,9 @@ page in `tools/`.
 | Size, default build | | 3,383,505 cells, 584,960 registers, 543,315 um2 (the stitched netlist) | `make synth` |
 | Layout of each top-level unit on its own, ASAP7, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 20 of 21 units pass; worst setup slack +335.4 ps (WC, correlator), worst hold slack +12.8 ps (WC) and +14.3 ps (BC); the adaptive-loop registers were not laid out, because their 7,799 ports did not fit the die (known issues) | `make pnr` |
 | Equivalence of each routed unit with its RTL at the layout's sizes | proved | 20 of 20 routed units proved equal (exit 0) | `make pnr` |
-| Gate level, synthesized top level at `N_ELEM` 4, `N_BEAM` 1, `N_TAP` 1, `N_MAST` 16, cell models without timing | one top-level test passes; every control output known after reset from unknown state | all 13 control output bits known in each of the 64 cycles after 8 cycles of reset; `ctl_regs` (seed 118) passed all 5,899 checks of the reference model on the testbench before its generator watch, which reads nets inside the design and so does not compile against a netlist (known issues) | `make gates` |
+| Gate level, synthesized top level at `N_ELEM` 4, `N_BEAM` 1, `N_TAP` 1, `N_MAST` 16 (408,569 cells), cell models without timing | one top-level test passes; every control output known after reset from unknown state | `ctl_regs` (seed 118) passed all 5,899 checks of the reference model; all 13 control output bits known in each of the 64 cycles after 8 cycles of reset | `make gates` |
 | Line and branch coverage of the RTL, each point once in the source over the builds of the run | 90% of lines and 90% of branches, every cover point of the verification plan hit | 98.6% of lines and 97.8% of branches; 95.2% and 95.2% counted in each instance of the default build; 25 of 26 cover points hit (the solver's fallback on a zero diagonal without loading missed), so the target fails | `make coverage` |
-| Deliberate one-line faults | 48 drawn | 43 caught, 3 proved equivalent (`m16`, `m31`, `m36`), 1 waived (`m23`), 1 whose line is gone (`m46`); the 2 rows written for the transmit per-beam selects (`m49`, `m50`) caught by `tx_beam_selects` | `make mutants` |
+| Deliberate one-line faults | 30 drawn across the units, and two in each file that a later change touched | 70 rows: 62 caught by their recorded test, 5 proved equivalent (`m16`, `m31`, `m36`, `m66`, `m67`), 2 waived (`m23`, `m59`), 1 whose line is gone (`m46`); `m49` and `m50`, written for the transmit per-beam selects, are caught by `tx_beam_selects` | `make mutants` |
 | Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 3.90 Hz rms in the default build (frames of 1 ms, 5 ms window at closest approach); 3.24 Hz rms in the reduced build (4 elements, 3 beams, 1 tap, frames of 20,000 samples, 80,000-sample window); both with an exact mast table | `make test-long` (`nav_mast_pass_long`), `make test` (`nav_mast_pass`) |
 
 `make pnr` lays out each top-level unit on its own from one configuration
@@ -106,9 +106,9 @@ larger units run at the smallest build of the sweep (`N_ELEM` 4, `N_BEAM` 1,
 generator, geometry, correlator and solver. At that size the correlator
 still holds about 92,000 cells and the solver 84,000, and the correlator's
 training and snapshot memories are five RAM macros.
-The layout, equivalence and gate-level figures come from the RTL before the
-latest timing fixes of the correlator, solver and spreader, which only the
-synthesis figures include. The correlator alone was laid out and proved again
+The layout and equivalence figures come from the RTL before the latest
+timing fixes of the correlator, solver and spreader, which the synthesis and
+gate-level figures include. The correlator alone was laid out and proved again
 after its multiplier fixes: 93,081 cells, every net routed, no router DRC
 violation, worst setup slack +379.5 ps (WC) and worst hold slack +11.3 ps
 (BC), proved equal to its RTL.
