@@ -28,6 +28,19 @@ Failing tests kept in the suite
        rms), and at closest approach 2 cm. At 1 ms frames the same bias
        gives 1.6 Hz rms. The loop as specified cannot meet the target with
        this bias and frame length, so the case stays a known failure.
+   * - ``nav_contention`` (top level, both entries)
+     - The checker ``a_applied_on_time``, the simulation twin of the
+       sequencer's proof, fires in the cycle that applies a software NCO load
+       and the tracker's load of the same beam and timestamp. The queue holds
+       the software entry ahead of the tracker's, the tracker's value is
+       applied, and the checker finds the software entry neither applied with
+       its own value nor overridden by a later command. The test's own checks
+       of the judgement order and of ``NCO_FREQ`` pass, and so does the
+       reference model's bit-for-bit check of every output sample. Whether
+       the checker's override bookkeeping or the design's queue order for
+       equal timestamps is at fault has not been settled, so this stays a
+       known failure and must be settled before the order of equal
+       timestamps is relied on.
    * - ``low_load`` at ``N_ELEM`` 32 (solver testbench)
      - At ``LOAD`` of 2^-12 with three 31 dB interferers the weight error
        reaches 2^-9.7 against the 2^-10 bound. The specification states
