@@ -31,16 +31,19 @@ Failing tests kept in the suite
    * - ``nav_contention`` (top level, both entries)
      - The checker ``a_applied_on_time``, the simulation twin of the
        sequencer's proof, fires in the cycle that applies a software NCO load
-       and the tracker's load of the same beam and timestamp. The queue holds
-       the software entry ahead of the tracker's, the tracker's value is
-       applied, and the checker finds the software entry neither applied with
-       its own value nor overridden by a later command. The test's own checks
-       of the judgement order and of ``NCO_FREQ`` pass, and so does the
-       reference model's bit-for-bit check of every output sample. Whether
-       the checker's override bookkeeping or the design's queue order for
-       equal timestamps is at fault has not been settled, so this stays a
-       known failure and must be settled before the order of equal
-       timestamps is relied on.
+       and the tracker's load of the same beam and timestamp. In seed 311
+       the software load is accepted one cycle before the tracker's, and the
+       design applies the tracker's value in the cycle where ``now`` is
+       ``T - A``, as the interface specification requires. The checker finds
+       the software entry neither applied with its own value nor
+       overridden, although the override came in the first cycle after its
+       acceptance. The test's own checks of the judgement order and of
+       ``NCO_FREQ`` pass, the reference model's bit-for-bit check of every
+       output sample passes, and the proof of the same rule passes at its
+       small size. The fault therefore looks like the concurrent twin's
+       bookkeeping of an override in the first cycle of its repetition, or
+       the simulator's handling of the local variable there, and it has not
+       been settled.
    * - ``low_load`` at ``N_ELEM`` 32 (solver testbench)
      - At ``LOAD`` of 2^-12 with three 31 dB interferers the weight error
        reaches 2^-9.7 against the 2^-10 bound. The specification states
