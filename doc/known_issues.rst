@@ -234,17 +234,16 @@ coverage script finds them in the source and names them in its output
      - Branches
    * - Each point once in the source, over every build of the run (the
        target's figure, 90% each)
-     - 98.6% (1,201 of 1,218)
-     - 97.8% (1,454 of 1,487)
+     - 98.6% (1,209 of 1,226)
+     - 97.8% (1,476 of 1,509)
    * - Each point in each instance of the default build
-     - 95.2% (1,403 of 1,473)
-     - 95.2% (1,555 of 1,633)
+     - 95.3% (1,419 of 1,489)
+     - 95.3% (1,589 of 1,667)
 
-These figures come from one run of the coverage script that ``make
-coverage`` runs, over every entry of ``dv/vl/coverage.list``: 82 passed
-top-level tests of the default build (the known failure
-``cov_fallback_unloaded`` adds nothing), the 24 scheduler and tracker
-testbench cases and the solver testbench's ``fallback`` case at ``N_ELEM`` 4.
+These figures come from ``make coverage`` in the test command on a clean
+clone, over every entry of ``dv/vl/coverage.list``: 83 passed top-level tests
+of the default build, the 24 scheduler and tracker testbench cases and the
+solver testbench's ``fallback`` case at ``N_ELEM`` 4.
 Counted once in the source, the lowest files are ``lsbf_ho_decide.v`` (78%
 of lines: the clamps of the speed to plus or minus 2,048 m/s are never
 reached),
@@ -259,12 +258,9 @@ instance of the default build, the lowest are ``lsbf_beam_bits.vh`` (58%),
 them. No test was added for the generator's scaling or for the speed
 clamps of the scheduler.
 
-Of the 26 cover points, 25 are hit. ``make coverage`` therefore fails on
-one solver fallback cause, the zero diagonal without loading
-(``c_fallback_unloaded``), whose test ``cov_fallback_unloaded`` is a known
-failure of the reference model, so its run is not merged. ``E = 0`` and
-``W_EXP`` out of range are hit once each, by the solver testbench's
-``fallback`` case.
+Every one of the 26 cover points is hit, ``E = 0`` and ``W_EXP`` out of
+range by the solver testbench's ``fallback`` case and the zero diagonal
+without loading by ``cov_fallback_unloaded``.
 
 ``lsbf_spreader.v`` holds only structure, and ``lsbf_ram_sp.v`` keeps its
 statements in the branch of a generate that uses registers instead of a
@@ -282,14 +278,9 @@ killed after 23 minutes on the shared machine, so its other cases do not run
 in Verilator. The other parameter sets of the test lists run only in ``make
 vl-all``, outside CI.
 
-The run took 902 s on a shared machine whose load stayed far above eight,
-with one build at a time on four jobs and two simulations at a time. The
-builds took 522 s: the default bench 454 s (816 s of CPU time, 2.4 GB at
-most), and the scheduler's, solver's and tracker's benches 59 s, 69 s and
-36 s of CPU time (0.9 GB at most for the solver's). The 108 cases took
-374 s. Eight idle cores should need about seven minutes,
-bounded by the single-threaded Verilator step of the default build, but
-``make coverage`` has not been timed on an idle machine.
+In the test command on eight cores shared with the rest of CI, ``make
+coverage`` took 1,900 s: 1,173 s for the builds, most of it the single-threaded
+Verilator step of the default bench, and 720 s for the tests. It ended last.
 
 Weaknesses
 ----------
@@ -527,29 +518,17 @@ Weaknesses
        timestamp, because Verilator 5.052 cannot carry a property's local
        variable through a repetition. The simulator runs it.
    * - CI time
-     - The test command runs lint, the model's own tests, every unit
-       testbench case, 24 SINR scenarios, every top-level test, the
-       structural checks and the recheck of every caught deliberate fault on
-       one set of eight job slots, longest case first. It needs about 89 CPU
-       minutes, so eight idle cores need at least 11 minutes against the
-       ten aimed at. It has not been timed on an idle machine. In a clean
-       clone, with other work on the same eight cores, it took 685 s, and
-       the Verilator lint of the largest build ended last. The
-       top-level tests take about half of the work and the fault recheck
-       about a third. With the machine's load average near 80,
-       ``adapt_train``, ``nav_handover`` and ``rx_swap_timed`` at ``N_ELEM``
-       32 and ``N_TAP`` 5 ran past the 900 s wall-clock limit of one
-       simulation and failed, and at lower load they passed in 140 to 320 s.
-
-       ``make formal`` and ``make mutants`` were timed on three job slots
-       while other work kept the load average of the eight cores between 40
-       and 75. ``make formal`` took 66 s and 126 s in two runs (about 100 s of
-       CPU time, the sequencer job last), so eight idle cores should need
-       about one minute.
-       ``make mutants`` took 1,322 s and 870 s in two runs (about 30 CPU
-       minutes). Its longest case, the equivalence proof of ``m36``, took
-       810 s and 507 s there but needs only about 110 s of CPU time, so eight
-       idle cores should need about five minutes.
+     - The test command (lint, test, elab, coverage, formal and mutants on
+       one set of eight job slots) took 1,900 s in a clean clone with an
+       empty home folder, against the half hour aimed at. ``make coverage``
+       ended last, and the build of its default Verilator bench is the
+       longest single step. ``make formal`` took under two minutes. In that
+       run the fault recheck failed only on the partitioned induction proof
+       of ``m16``, which reached its 1,800 s limit and has since been
+       replaced by a proof that pairs the registers (5 s). It has not been
+       timed on an idle machine. Under a load average near 80, single
+       top-level tests at ``N_ELEM`` 32 ran past the 900 s wall-clock limit
+       of one simulation.
    * - Synthesis timing
      - ``make synth`` builds the default build unit by unit, because the
        whole design in one run needed more than 11 GB. Each top-level unit

@@ -8,6 +8,10 @@ NCO, hands beams from mast to mast on a predicted schedule, and applies every
 change to the data path as a timed command that lands on one exact sample, so
 the latency never moves.
 
+This is release 1.0. Every feature below is built and verified at the block's
+ports, and the known issues document in `doc/` names every target that the
+release still misses, 400 MHz in synthesis of the whole design among them.
+
 ```
  s_elem[16] -> ingest -> skew -> combiner -> rotator -> beam map -> m_beam[4]
                  |                  ^           ^   |
@@ -91,7 +95,7 @@ page in `tools/`.
 | Layout of each top-level unit on its own, ASAP7, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 20 of 21 units pass; worst setup slack +335.4 ps (WC, correlator), worst hold slack +12.8 ps (WC) and +14.3 ps (BC); the adaptive-loop registers were not laid out, because their 7,799 ports did not fit the die (known issues) | `make pnr` |
 | Equivalence of each routed unit with its RTL at the layout's sizes | proved | 20 of 20 routed units proved equal (exit 0) | `make pnr` |
 | Gate level, synthesized top level at `N_ELEM` 4, `N_BEAM` 1, `N_TAP` 1, `N_MAST` 16 (408,569 cells), cell models without timing | one top-level test passes; every control output known after reset from unknown state | `ctl_regs` (seed 118) passed all 5,899 checks of the reference model; all 13 control output bits known in each of the 64 cycles after 8 cycles of reset | `make gates` |
-| Line and branch coverage of the RTL, each point once in the source over the builds of the run | 90% of lines and 90% of branches, every cover point of the verification plan hit | 98.6% of lines and 97.8% of branches; 95.2% and 95.2% counted in each instance of the default build; 25 of 26 cover points hit (the solver's fallback on a zero diagonal without loading missed), so the target fails | `make coverage` |
+| Line and branch coverage of the RTL, each point once in the source over the builds of the run | 90% of lines and 90% of branches, every cover point of the verification plan hit | 98.6% of lines and 97.8% of branches; 95.3% and 95.3% counted in each instance of the default build; 26 of 26 cover points hit | `make coverage` |
 | Deliberate one-line faults | 30 drawn across the units, and two in each file that a later change touched | 70 rows: 62 caught by their recorded test, 5 proved equivalent (`m16`, `m31`, `m36`, `m66`, `m67`), 2 waived (`m23`, `m59`), 1 whose line is gone (`m46`); `m49` and `m50`, written for the transmit per-beam selects, are caught by `tx_beam_selects` | `make mutants` |
 | Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 3.90 Hz rms in the default build (frames of 1 ms, 5 ms window at closest approach); 3.24 Hz rms in the reduced build (4 elements, 3 beams, 1 tap, frames of 20,000 samples, 80,000-sample window); both with an exact mast table | `make test-long` (`nav_mast_pass_long`), `make test` (`nav_mast_pass`) |
 
@@ -118,7 +122,9 @@ that it fits CI. The default build with 1 ms frames over a 5 ms window
 (about 4.4 million cycles, ten minutes of simulation and one minute of
 checking) runs in `make test-long`. The known
 issues document in `doc/` gives synthesis per unit and lists every missed
-target, failing test and weakness. The full test command passed 108
-top-level tests with one listed known failure, 129 unit testbench cases
-with two listed known failures, 24 of 24 SINR scenarios and the recheck of
-43 caught deliberate faults, in 685 s on eight cores in a clean clone.
+target, failing test and weakness. The test command passed lint of three builds, every
+top-level test but the two listed entries of `nav_contention`, every unit
+testbench case but two listed known failures, 24 of 24 SINR scenarios, the
+structural checks, coverage and the five proofs in 1,900 s on eight cores in
+a clean clone; its fault recheck then failed only on the proof of `m16`,
+which has since been replaced (see the known issues).
