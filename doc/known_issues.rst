@@ -371,7 +371,12 @@ Weaknesses
      - A log longer than one window (262,144 cycles) is checked window by
        window, which runs no ``MEASURE`` line other than ``RESID_FREQ``.
        ``nav_mast_pass_long`` has no modem traffic, so its check covers
-       ``s_tx_tready`` but no ``m_elem`` sample.
+       ``s_tx_tready`` but no ``m_elem`` sample. Its last complete run
+       (``make test-long``, 22,012,483 checks passed, 2.8 GB at most) was on
+       the tree before the exact status timing and the generator's hold on
+       its shadow, and the check of those logs by the current model passed
+       again. A run on the current RTL was started and stopped at 753,000
+       cycles on a loaded machine.
    * - Geometry outputs
      - Angle, range, Doppler and rate are checked against float64 in the
        geometry testbench only. No port shows them, so the top level checks
