@@ -279,8 +279,8 @@ in Verilator. The other parameter sets of the test lists run only in ``make
 vl-all``, outside CI.
 
 In the test command on eight cores shared with the rest of CI, ``make
-coverage`` took 1,900 s: 1,173 s for the builds, most of it the single-threaded
-Verilator step of the default bench, and 720 s for the tests. It ended last.
+coverage`` took 1,693 s, most of it the builds and within them the
+single-threaded Verilator step of the default bench. It ended last.
 
 Weaknesses
 ----------
@@ -524,16 +524,13 @@ Weaknesses
        variable through a repetition. The simulator runs it.
    * - CI time
      - The test command (lint, test, elab, coverage, formal and mutants on
-       one set of eight job slots) took 1,900 s in a clean clone with an
-       empty home folder, against the half hour aimed at. ``make coverage``
-       ended last, and the build of its default Verilator bench is the
-       longest single step. ``make formal`` took under two minutes. In that
-       run the fault recheck failed only on the partitioned induction proof
-       of ``m16``, which reached its 1,800 s limit and has since been
-       replaced by a proof that pairs the registers (5 s). It has not been
-       timed on an idle machine. Under a load average near 80, single
-       top-level tests at ``N_ELEM`` 32 ran past the 900 s wall-clock limit
-       of one simulation.
+       one set of eight job slots) passed in 1,694 s in a clean clone with
+       an empty home folder, within the half hour aimed at, but not with
+       much to spare. ``make coverage`` ended last (1,693 s), and the build
+       of its default Verilator bench is the longest single step. ``make
+       formal`` took under two minutes. It has not been timed on an idle
+       machine. Under a load average near 80, single top-level tests at
+       ``N_ELEM`` 32 ran past the 900 s wall-clock limit of one simulation.
    * - Synthesis timing
      - ``make synth`` builds the default build unit by unit, because the
        whole design in one run needed more than 11 GB. Each top-level unit

@@ -122,9 +122,9 @@ that it fits CI. The default build with 1 ms frames over a 5 ms window
 (about 4.4 million cycles, ten minutes of simulation and one minute of
 checking) runs in `make test-long`. The known
 issues document in `doc/` gives synthesis per unit and lists every missed
-target, failing test and weakness. The test command passed lint of three builds, every
-top-level test but the two listed entries of `nav_contention`, every unit
-testbench case but two listed known failures, 24 of 24 SINR scenarios, the
-structural checks, coverage and the five proofs in 1,900 s on eight cores in
-a clean clone; its fault recheck then failed only on the proof of `m16`,
-which has since been replaced (see the known issues).
+target, failing test and weakness. The test command passed in 1,694 s on eight cores in a
+clean clone with an empty home folder: lint of three builds, 119 top-level
+test entries with the two listed entries of `nav_contention` as known
+failures, every unit testbench case with two listed known failures, 24 of 24
+SINR scenarios, the structural checks, coverage, the five proofs and the
+recheck of all 68 rows of the fault table that are not waived.
