@@ -124,7 +124,7 @@ checking) runs in `make test-long`. The known
 issues document in `doc/` gives synthesis per unit and lists every missed
 target, failing test and weakness. The test command passed in 1,694 s on eight cores in a
 clean clone with an empty home folder: lint of three builds, 119 top-level
-test entries with the two listed entries of `nav_contention` as known
-failures, every unit testbench case with two listed known failures, 24 of 24
+test entries (the two listed entries of `nav_contention` failed as known
+failures), every unit testbench case with two listed known failures, 24 of 24
 SINR scenarios, the structural checks, coverage, the five proofs and the
 recheck of all 68 rows of the fault table that are not waived.
