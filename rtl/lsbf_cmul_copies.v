@@ -14,64 +14,43 @@ module lsbf_cmul_copies #(
     output wire [A_W+B_W:0] p_im
 );
 
-  // Split b into a signed upper and an unsigned lower half, as lsbf_cmul does
-  localparam LO_W = B_W / 2;
-  localparam HI_W = B_W - LO_W;
-  localparam LO_PROD_W = A_W + LO_W + 1;
-  localparam HI_PROD_W = A_W + HI_W;
+  // Register a copy of a and the Booth digits of b for each real product, so
+  // that a sample or a setting drives the select lines of one product only.
+  // STAGES counts from a and b, which are taken in the same cycle.
   localparam OUT_W = A_W + B_W + 1;
 
-  // Real products, bit 1 naming the imaginary part of a and bit 0 that of b
-  localparam RR = 0;
-  localparam RI = 1;
-  localparam IR = 2;
-  localparam II = 3;
-  localparam N_PRODUCT = 4;
+  wire [4*OUT_W-1:0] re_parts;
+  wire [4*OUT_W-1:0] im_parts;
 
-  wire [N_PRODUCT*OUT_W-1:0] hi_ext;
-  wire [N_PRODUCT*OUT_W-1:0] lo_ext;
+  lsbf_cmul_parts #(
+      .A_W     (A_W),
+      .B_W     (B_W),
+      .A_COPIES(1)
+  ) u_parts (
+      .clk     (clk),
+      .a_re    (a_re),
+      .a_im    (a_im),
+      .b_re    (b_re),
+      .b_im    (b_im),
+      .re_parts(re_parts),
+      .im_parts(im_parts)
+  );
 
-  genvar product;
-  generate
-    for (product = 0; product < N_PRODUCT; product = product + 1) begin : g_product
-      // Keep each copy, so that synthesis does not merge them back into one
-      // register that drives the recoders of two products.
-      (* keep *) reg [A_W-1:0] a_reg;
-      (* keep *) reg [B_W-1:0] b_reg;
-      reg [HI_PROD_W-1:0] hi_reg;
-      reg [LO_PROD_W-1:0] lo_reg;
-
-      wire signed [HI_W-1:0] b_hi = b_reg[B_W-1:LO_W];
-      wire signed [LO_W:0] b_lo = {1'b0, b_reg[LO_W-1:0]};
-
-      // Copy the operands of this product
-      always @(posedge clk) begin
-        a_reg <= (product / 2 == 1) ? a_im : a_re;
-        b_reg <= (product % 2 == 1) ? b_im : b_re;
-      end
-
-      // Form the half-width partial products
-      always @(posedge clk) begin
-        hi_reg <= $signed(a_reg) * b_hi;
-        lo_reg <= $signed(a_reg) * b_lo;
-      end
-
-      assign hi_ext[product*OUT_W+:OUT_W] = {
-        {(OUT_W - HI_PROD_W - LO_W) {hi_reg[HI_PROD_W-1]}}, hi_reg, {LO_W{1'b0}}
-      };
-      assign lo_ext[product*OUT_W+:OUT_W] = {{(OUT_W - LO_PROD_W) {lo_reg[LO_PROD_W-1]}}, lo_reg};
-    end
-  endgenerate
-
-  reg [OUT_W-1:0] re_reg;
-  reg [OUT_W-1:0] im_reg;
+  wire [OUT_W-1:0] rr_hi_ext = re_parts[0+:OUT_W];
+  wire [OUT_W-1:0] rr_lo_ext = re_parts[OUT_W+:OUT_W];
+  wire [OUT_W-1:0] ii_hi_ext = re_parts[2*OUT_W+:OUT_W];
+  wire [OUT_W-1:0] ii_lo_ext = re_parts[3*OUT_W+:OUT_W];
+  wire [OUT_W-1:0] ri_hi_ext = im_parts[0+:OUT_W];
+  wire [OUT_W-1:0] ri_lo_ext = im_parts[OUT_W+:OUT_W];
+  wire [OUT_W-1:0] ir_hi_ext = im_parts[2*OUT_W+:OUT_W];
+  wire [OUT_W-1:0] ir_lo_ext = im_parts[3*OUT_W+:OUT_W];
+  reg  [OUT_W-1:0] re_reg;
+  reg  [OUT_W-1:0] im_reg;
 
   // Combine into real and imaginary parts
   always @(posedge clk) begin
-    re_reg <= hi_ext[RR*OUT_W+:OUT_W] + lo_ext[RR*OUT_W+:OUT_W] -
-        hi_ext[II*OUT_W+:OUT_W] - lo_ext[II*OUT_W+:OUT_W];
-    im_reg <= hi_ext[RI*OUT_W+:OUT_W] + lo_ext[RI*OUT_W+:OUT_W] +
-        hi_ext[IR*OUT_W+:OUT_W] + lo_ext[IR*OUT_W+:OUT_W];
+    re_reg <= rr_hi_ext + rr_lo_ext - ii_hi_ext - ii_lo_ext;
+    im_reg <= ri_hi_ext + ri_lo_ext + ir_hi_ext + ir_lo_ext;
   end
 
   // Pad to the requested latency

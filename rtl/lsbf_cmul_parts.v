@@ -1,8 +1,9 @@
 // Complex multiplier partial products
 
 module lsbf_cmul_parts #(
-    parameter A_W = 16,
-    parameter B_W = 18
+    parameter A_W      = 16,
+    parameter B_W      = 18,
+    parameter A_COPIES = 0
 ) (
     input  wire                   clk,
     input  wire [        A_W-1:0] a_re,
@@ -17,7 +18,8 @@ module lsbf_cmul_parts #(
   // the products are half-width. Both halves are recoded into radix-4 Booth
   // digits before their register, so the product stage starts from registered
   // digit selects instead of a recoder. The a operand is taken a cycle after b
-  // and goes straight into the products.
+  // and goes straight into the products, or with A_COPIES set it is taken
+  // with b into a register of its own for each product.
   localparam LO_W = B_W / 2;
   localparam HI_W = B_W - LO_W;
   localparam LO_PROD_W = A_W + LO_W + 1;
@@ -26,6 +28,16 @@ module lsbf_cmul_parts #(
   localparam HI_DIGITS = (HI_W + 1) / 2;
   localparam LO_DIGITS = (LO_W + 2) / 2;
   localparam DIGITS = (HI_DIGITS > LO_DIGITS) ? HI_DIGITS : LO_DIGITS;
+
+  // Leave the digit bits that never vary out of the registers
+  // The top digit of an odd-width signed half never selects 2a, and the top
+  // digit of the unsigned half is never negative and selects 2a only when
+  // that half is odd.
+  localparam HI_TOP_TWO = (HI_W % 2 == 0) ? 1 : 0;
+  localparam LO_TOP_TWO = (LO_W % 2 == 1) ? 1 : 0;
+  localparam HI_KEPT_W = 3 * HI_DIGITS - 1 + HI_TOP_TWO;
+  localparam LO_KEPT_W = 3 * LO_DIGITS - 2 + LO_TOP_TWO;
+  localparam LO_LOW_W = 3 * (LO_DIGITS - 1);
 
   // Real products, bit 1 naming the imaginary part of a and bit 0 that of b
   localparam RR = 0;
@@ -51,6 +63,28 @@ module lsbf_cmul_parts #(
     end
   endfunction
 
+  // Pick the varying bits of each half's digits
+  function [HI_KEPT_W-1:0] hi_kept;
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [3*DIGITS-1:0] digits;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      hi_kept = digits[HI_KEPT_W-1:0];
+    end
+  endfunction
+
+  function [LO_KEPT_W-1:0] lo_kept;
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [3*DIGITS-1:0] digits;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      lo_kept = {LO_KEPT_W{1'b0}};
+      lo_kept[LO_LOW_W-1:0] = digits[LO_LOW_W-1:0];
+      lo_kept[LO_LOW_W] = digits[LO_LOW_W+1];
+      if (LO_TOP_TWO == 1) lo_kept[LO_KEPT_W-1] = digits[LO_LOW_W+2];
+    end
+  endfunction
+
   // Recode each half of b, then register the digits once for each product
   // A digit depends on its own three bits only, so the lower digits of the
   // widened value are those of the half itself.
@@ -71,7 +105,7 @@ module lsbf_cmul_parts #(
   genvar digit;
   generate
     for (product = 0; product < N_PRODUCT; product = product + 1) begin : g_product
-      wire [A_W-1:0] a = (product / 2 == 1) ? a_im : a_re;
+      wire [A_W-1:0] a;
       wire [3*HI_DIGITS-1:0] hi_digits;
       wire [3*LO_DIGITS-1:0] lo_digits;
       wire [HI_PROD_W-1:0] hi_a = {{(HI_PROD_W - A_W) {a[A_W-1]}}, a};
@@ -86,18 +120,34 @@ module lsbf_cmul_parts #(
 
       // Keep each copy, so that synthesis does not merge the copies of two
       // products back into one register that drives both.
-      (* keep *) reg [3*HI_DIGITS-1:0] hi_digits_reg;
-      (* keep *) reg [3*LO_DIGITS-1:0] lo_digits_reg;
+      (* keep *) reg [HI_KEPT_W-1:0] hi_digits_reg;
+      (* keep *) reg [LO_KEPT_W-1:0] lo_digits_reg;
 
       always @(posedge clk) begin
-        hi_digits_reg <= (product % 2 == 1) ? hi_im_digits[3*HI_DIGITS-1:0] :
-            hi_re_digits[3*HI_DIGITS-1:0];
-        lo_digits_reg <= (product % 2 == 1) ? lo_im_digits[3*LO_DIGITS-1:0] :
-            lo_re_digits[3*LO_DIGITS-1:0];
+        hi_digits_reg <= (product % 2 == 1) ? hi_kept(hi_im_digits) : hi_kept(hi_re_digits);
+        lo_digits_reg <= (product % 2 == 1) ? lo_kept(lo_im_digits) : lo_kept(lo_re_digits);
       end
 
-      assign hi_digits = hi_digits_reg;
-      assign lo_digits = lo_digits_reg;
+      // Restore the constant digit bits
+      assign hi_digits[3*HI_DIGITS-2:0] = hi_digits_reg[3*HI_DIGITS-2:0];
+      assign hi_digits[3*HI_DIGITS-1] = (HI_TOP_TWO == 1) ? hi_digits_reg[HI_KEPT_W-1] : 1'b0;
+      assign lo_digits[LO_LOW_W-1:0] = lo_digits_reg[LO_LOW_W-1:0];
+      assign lo_digits[LO_LOW_W] = 1'b0;
+      assign lo_digits[LO_LOW_W+1] = lo_digits_reg[LO_LOW_W];
+      assign lo_digits[LO_LOW_W+2] = (LO_TOP_TWO == 1) ? lo_digits_reg[LO_KEPT_W-1] : 1'b0;
+
+      // Take a straight from the port or from this product's own copy
+      if (A_COPIES == 1) begin : g_a_copy
+        (* keep *) reg [A_W-1:0] a_reg;
+
+        always @(posedge clk) begin
+          a_reg <= (product / 2 == 1) ? a_im : a_re;
+        end
+
+        assign a = a_reg;
+      end else begin : g_a_port
+        assign a = (product / 2 == 1) ? a_im : a_re;
+      end
 
       // Select 0, a or 2a per digit, inverted for a negative digit
       for (digit = 0; digit < HI_DIGITS; digit = digit + 1) begin : g_hi_digit
