@@ -63,6 +63,7 @@ module lsbf_beam_out #(
   reg     [         TS_W-1:0] ts_out_reg;
   wire    [       N_BEAM-1:0] sat_count;
   reg                         sat_event_reg;
+  reg                         clear_reg;
   integer                     i;
 
   // Delay the map to the sample it was timed for
@@ -139,13 +140,22 @@ module lsbf_beam_out #(
   // the rotator output. A clear wins over an increment.
   assign sat_count = in_sat & {N_BEAM{in_valid & ~rx_rst}};
 
+  // Register the counter clear, one cycle like the ingest's
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_reg <= 1'b0;
+    end else begin
+      clear_reg <= cnt_clr;
+    end
+  end
+
   genvar b;
   generate
     for (b = 0; b < N_BEAM; b = b + 1) begin : g_count
       reg [CNT_W-1:0] count_reg;
 
       always @(posedge clk) begin
-        if (!rst_n || cnt_clr) begin
+        if (!rst_n || clear_reg) begin
           count_reg <= {CNT_W{1'b0}};
         end else if (sat_count[b] && count_reg != CNT_MAX) begin
           count_reg <= count_reg + {{(CNT_W - 1) {1'b0}}, 1'b1};

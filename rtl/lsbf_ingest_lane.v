@@ -83,6 +83,7 @@ module lsbf_ingest_lane (
   reg        [     CPLX_W-1:0] x_data_reg;
   reg                          miss_hit_reg;
 
+  reg                          clear_reg;
   wire       [      N_CNT-1:0] cnt_hit;
   wire       [CNT_W*N_CNT-1:0] cnt_value;
 
@@ -224,11 +225,20 @@ module lsbf_ingest_lane (
   end
 
   assign x_valid = x_valid_reg;
-  assign x_data = x_data_reg;
+  assign x_data  = x_data_reg;
+
+  // Register the counter clear before it fans out to the counters
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_reg <= 1'b0;
+    end else begin
+      clear_reg <= cnt_clr;
+    end
+  end
 
   // Count events
-  assign cnt_hit[CNT_FS] = fs_hit;
-  assign cnt_hit[CNT_SAT] = sat_hit_reg;
+  assign cnt_hit[CNT_FS]   = fs_hit;
+  assign cnt_hit[CNT_SAT]  = sat_hit_reg;
   assign cnt_hit[CNT_MISS] = miss_hit_reg;
 
   genvar cnt;
@@ -237,7 +247,7 @@ module lsbf_ingest_lane (
       reg [CNT_W-1:0] count_reg;
 
       always @(posedge clk) begin
-        if (!rst_n || cnt_clr) begin
+        if (!rst_n || clear_reg) begin
           count_reg <= {CNT_W{1'b0}};
         end else if (cnt_hit[cnt] && count_reg != CNT_MAX) begin
           count_reg <= count_reg + 1'b1;

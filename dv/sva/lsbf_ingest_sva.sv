@@ -136,6 +136,7 @@ module lsbf_ingest_sva #(
   logic [      N_ELEM-1:0] must_q     [N_CNT];
   logic [      N_ELEM-1:0] may_q      [N_CNT];
   logic                    cnt_clr_q;
+  logic                    cnt_clr_qq;
   logic [      N_ELEM-1:0] fs_event;
   logic [      N_ELEM-1:0] miss_event;
 
@@ -148,6 +149,7 @@ module lsbf_ingest_sva #(
   always_ff @(posedge clk) begin
     cnt_q <= cnt_now;
     cnt_clr_q <= cnt_clr;
+    cnt_clr_qq <= cnt_clr_q;
     must_q[CNT_FS] <= fs_event;
     may_q[CNT_FS] <= fs_event;
     must_q[CNT_SAT] <= '0;
@@ -157,6 +159,7 @@ module lsbf_ingest_sva #(
   end
 
   // Clear, count, hold and saturate
+  // The lane registers the clear once, so it empties the counters two cycles after cnt_clr.
   genvar k;
   generate
     for (k = 0; k < N_CNT; k++) begin : g_cnt
@@ -167,23 +170,23 @@ module lsbf_ingest_sva #(
         wire settled = run_age_q > 1;
 
         a_clear :
-        assert property (@(posedge clk) disable iff (!rst_n) settled && cnt_clr_q |-> count == '0);
+        assert property (@(posedge clk) disable iff (!rst_n) settled && cnt_clr_qq |-> count == '0);
 
         a_count :
         assert property (@(posedge clk) disable iff (!rst_n)
-            settled && !cnt_clr_q && must_q[k][e] && count_q != CNT_MAX |-> count == count_inc[CNT_W-1:0]);
+            settled && !cnt_clr_qq && must_q[k][e] && count_q != CNT_MAX |-> count == count_inc[CNT_W-1:0]);
 
         a_idle :
         assert property (@(posedge clk) disable iff (!rst_n)
-            settled && !cnt_clr_q && !may_q[k][e] |-> count == count_q);
+            settled && !cnt_clr_qq && !may_q[k][e] |-> count == count_q);
 
         a_step :
         assert property (@(posedge clk) disable iff (!rst_n)
-            settled && !cnt_clr_q |-> {1'b0, count} == {1'b0, count_q} || {1'b0, count} == count_inc);
+            settled && !cnt_clr_qq |-> {1'b0, count} == {1'b0, count_q} || {1'b0, count} == count_inc);
 
         a_saturate :
         assert property (@(posedge clk) disable iff (!rst_n)
-            settled && !cnt_clr_q && count_q == CNT_MAX |-> count == CNT_MAX);
+            settled && !cnt_clr_qq && count_q == CNT_MAX |-> count == CNT_MAX);
       end
     end
   endgenerate
@@ -202,7 +205,7 @@ module lsbf_ingest_sva #(
 
   a_sat_event_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sat_event && !cnt_clr |=> |(sat_moved | sat_full));
+      sat_event && !cnt_clr_q |=> |(sat_moved | sat_full));
 
 endmodule
 

@@ -176,6 +176,7 @@ module lsbf_beam_out_sva #(
   logic [     LATENCY-1:0][  TS_W-1:0]             ts_hist;
   logic [      N_BEAM-1:0]                         sat_prev;
   logic                                            clr_prev;
+  logic                                            clr_prev_2;
 
   // Decode the applied map and pick what each port should carry
   always_comb begin
@@ -199,6 +200,7 @@ module lsbf_beam_out_sva #(
     sat_prev   <= in_sat & {N_BEAM{in_valid && !rx_rst}};
     count_prev <= count;
     clr_prev   <= cnt_clr;
+    clr_prev_2 <= clr_prev;
   end
 
   genvar p, q;
@@ -239,25 +241,26 @@ module lsbf_beam_out_sva #(
           m_beam_tvalid[p] |-> m_beam_tid[p*TID_W+:TID_W] == tid_hist[LATENCY-1][p]);
 
       // Counters clear, hold at the top and step by one saturated sample
+      // The clear is registered once, so it acts a cycle after cnt_clr.
       a_clear :
-      assert property (@(posedge clk) disable iff (!rst_n) cnt_clr |=> count[p] == 0);
+      assert property (@(posedge clk) disable iff (!rst_n) clr_prev |=> count[p] == 0);
 
       a_step :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !cnt_clr |=> count[p] == count_prev[p] || {1'b0, count[p]} == {1'b0, count_prev[p]} + 1'b1);
+          !clr_prev |=> count[p] == count_prev[p] || {1'b0, count[p]} == {1'b0, count_prev[p]} + 1'b1);
 
       a_held_at_max :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !cnt_clr && count[p] == CNT_MAX |=> count[p] == CNT_MAX);
+          !clr_prev && count[p] == CNT_MAX |=> count[p] == CNT_MAX);
 
       a_counts_sat :
       assert property (@(posedge clk) disable iff (!rst_n)
-          in_valid && in_sat[p] && !rx_rst && !cnt_clr && count[p] != CNT_MAX
+          in_valid && in_sat[p] && !rx_rst && !clr_prev && count[p] != CNT_MAX
           |=> count[p] == count_prev[p] + 1'b1);
 
       a_count_source :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !clr_prev && count[p] != count_prev[p] |-> sat_prev[p]);
+          !clr_prev_2 && count[p] != count_prev[p] |-> sat_prev[p]);
     end
   endgenerate
 
