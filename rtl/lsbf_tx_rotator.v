@@ -25,49 +25,61 @@ module lsbf_tx_rotator #(
   // cos in the cycle of position POS_TX_ROT. The multiplier takes sin and cos
   // there and the samples a cycle later.
   localparam PAD = `LSBF_POS_TX_ROT - 1;
+  localparam PRODUCT_LAG = 3;
 
-  wire [CPLX_W*N_BEAM-1:0] v_late;
+  wire [CPLX_W*N_BEAM-1:0] v_early;
 
   // Hold the samples until their phase arrives
   lsbf_delay #(
       .WIDTH(CPLX_W * N_BEAM),
-      .DEPTH(PAD),
+      .DEPTH(PAD - 1),
       .RESET(0)
   ) u_pad (
       .clk     (clk),
       .rst_n   (1'b1),
       .in_data (v_data),
-      .out_data(v_late)
+      .out_data(v_early)
   );
 
   genvar b;
   generate
     for (b = 0; b < N_BEAM; b = b + 1) begin : g_beam
-      wire [SINCOS_W-1:0] sin_in = nco_sin[b*SINCOS_W+:SINCOS_W];
-      wire [SINCOS_W-1:0] sin_used;
-      wire [  PROD_W-1:0] prod_i;
-      wire [  PROD_W-1:0] prod_q;
-      wire [     U_W-1:0] u_i;
-      wire [     U_W-1:0] u_q;
+      wire [   SAMPLE_W-1:0] v_i = v_early[b*CPLX_W+:SAMPLE_W];
+      wire [   SAMPLE_W-1:0] v_q = v_early[b*CPLX_W+SAMPLE_W+:SAMPLE_W];
+      reg  [     CPLX_W-1:0] v_reg;
+      reg  [PRODUCT_LAG-1:0] conj_reg;
+      wire [     PROD_W-1:0] prod_re;
+      wire [     PROD_W-1:0] prod_im;
+      wire [     PROD_W-1:0] prod_i;
+      wire [     PROD_W-1:0] prod_q;
+      wire [        U_W-1:0] u_i;
+      wire [        U_W-1:0] u_q;
 
-      // Negate sin for the conjugate rotation
-      // The sine never reaches -2^17, so its negation fits.
-      assign sin_used = tx_conj[b] ? -sin_in : sin_in;
+      // Swap I and Q on the way in and out for the conjugate rotation
+      // The multiplier then forms j conj(v) (C + j S) = j conj(v (C - j S)),
+      // so sin is never negated and TX_CONJ only selects before its register.
+      always @(posedge clk) begin
+        v_reg    <= tx_conj[b] ? {v_i, v_q} : {v_q, v_i};
+        conj_reg <= {conj_reg[PRODUCT_LAG-2:0], tx_conj[b]};
+      end
 
       // Multiply by (cos + j sin), sin and cos recoded next to the products
       lsbf_cmul #(
           .A_W   (SAMPLE_W),
           .B_W   (SINCOS_W),
-          .STAGES(3)
+          .STAGES(PRODUCT_LAG)
       ) u_cmul (
           .clk (clk),
-          .a_re(v_late[b*CPLX_W+:SAMPLE_W]),
-          .a_im(v_late[b*CPLX_W+SAMPLE_W+:SAMPLE_W]),
+          .a_re(v_reg[SAMPLE_W-1:0]),
+          .a_im(v_reg[CPLX_W-1:SAMPLE_W]),
           .b_re(nco_cos[b*SINCOS_W+:SINCOS_W]),
-          .b_im(sin_used),
-          .p_re(prod_i),
-          .p_im(prod_q)
+          .b_im(nco_sin[b*SINCOS_W+:SINCOS_W]),
+          .p_re(prod_re),
+          .p_im(prod_im)
       );
+
+      assign prod_i = conj_reg[PRODUCT_LAG-1] ? prod_im : prod_re;
+      assign prod_q = conj_reg[PRODUCT_LAG-1] ? prod_re : prod_im;
 
       // Round half up, the result always fits
       // Each element registers its own copy, so the sum fans out here once.
