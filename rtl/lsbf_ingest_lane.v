@@ -55,6 +55,11 @@ module lsbf_ingest_lane (
   localparam CNT_MISS = 2;
   localparam N_CNT = 3;
 
+  // Settings registered in the lane
+  reg        [     2*DC_W-1:0] dc_reg;
+  reg        [     SKEW_W-1:0] skew_reg;
+  reg                          enable_reg;
+
   // Valid bits, one per stage
   reg        [   POS_Y:POS_IN] valid_reg;
   wire       [   POS_Y:POS_IN] valid_next;
@@ -87,9 +92,19 @@ module lsbf_ingest_lane (
   wire       [      N_CNT-1:0] cnt_hit;
   wire       [CNT_W*N_CNT-1:0] cnt_value;
 
+  // Register the static settings before their first use
+  // A sample meets each of them at least a cycle after it is presented, so it
+  // still uses every value written before the cycle it was presented in.
+  always @(posedge clk) begin
+    dc_reg     <= cfg_dc;
+    skew_reg   <= cfg_skew;
+    enable_reg <= elem_en;
+  end
+
   // Advance valid bits, all cleared during a receive reset
+  // The element enable masks the sample in the stage after the input register.
   assign valid_next = rx_rst ? {(POS_Y - POS_IN + 1) {1'b0}} :
-      {valid_reg[POS_Y-1:POS_IN], s_elem_tvalid & elem_en};
+      {valid_reg[POS_Y-1:POS_DIFF], valid_reg[POS_IN] & enable_reg, s_elem_tvalid};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -107,8 +122,8 @@ module lsbf_ingest_lane (
   // Remove DC
   wire signed [SAMPLE_W-1:0] in_i = in_data_reg[SAMPLE_W-1:0];
   wire signed [SAMPLE_W-1:0] in_q = in_data_reg[CPLX_W-1:SAMPLE_W];
-  wire signed [    DC_W-1:0] dc_i = cfg_dc[DC_W-1:0];
-  wire signed [    DC_W-1:0] dc_q = cfg_dc[2*DC_W-1:DC_W];
+  wire signed [    DC_W-1:0] dc_i = dc_reg[DC_W-1:0];
+  wire signed [    DC_W-1:0] dc_q = dc_reg[2*DC_W-1:DC_W];
 
   assign diff_i = {in_i[SAMPLE_W-1], in_i} - {dc_i[DC_W-1], dc_i};
   assign diff_q = {in_q[SAMPLE_W-1], in_q} - {dc_q[DC_W-1], dc_q};
@@ -209,7 +224,7 @@ module lsbf_ingest_lane (
     end
   endgenerate
 
-  assign x_valid_next = tap_valid[cfg_skew] & elem_en & ~rx_rst;
+  assign x_valid_next = tap_valid[skew_reg] & enable_reg & ~rx_rst;
 
   // Register the aligned sample
   always @(posedge clk) begin
@@ -219,8 +234,8 @@ module lsbf_ingest_lane (
       miss_hit_reg <= 1'b0;
     end else begin
       x_valid_reg  <= x_valid_next;
-      x_data_reg   <= x_valid_next ? tap_data[cfg_skew] : {CPLX_W{1'b0}};
-      miss_hit_reg <= any_next & elem_en & ~x_valid_next;
+      x_data_reg   <= x_valid_next ? tap_data[skew_reg] : {CPLX_W{1'b0}};
+      miss_hit_reg <= any_next & enable_reg & ~x_valid_next;
     end
   end
 

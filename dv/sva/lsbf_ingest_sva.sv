@@ -37,16 +37,21 @@ module lsbf_ingest_sva #(
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
   localparam logic [AGE_W-1:0] AGE_LAT = AGE_W'(LAT);
 
+  logic [N_ELEM-1:0] elem_en_lane;
   logic [N_ELEM-1:0] elem_en_q;
+  logic [SKEW_W*N_ELEM-1:0] cfg_skew_lane;
   logic [SKEW_W*N_ELEM-1:0] cfg_skew_q;
   logic [N_ELEM-1:0] fs_seen_q;
   logic [AGE_W-1:0] flush_age_q;
   logic [AGE_W-1:0] run_age_q;
 
   // Track the settings used by the output register
+  // Each lane registers its settings once, so the output register uses them two cycles late.
   always_ff @(posedge clk) begin
-    elem_en_q  <= elem_en;
-    cfg_skew_q <= cfg_skew;
+    elem_en_lane  <= elem_en;
+    cfg_skew_lane <= cfg_skew;
+    elem_en_q     <= elem_en_lane;
+    cfg_skew_q    <= cfg_skew_lane;
   end
 
   // Count cycles since the pipeline was last cleared
