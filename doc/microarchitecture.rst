@@ -86,11 +86,13 @@ Units
      - pipelined complex multiplier, ``b`` taken a cycle ahead of ``a``
    * - ``lsbf_cmul_parts``
      - the eight half-width partial products of a complex multiplier,
-       ``b`` recoded into radix-4 Booth digits before its register
+       ``b`` recoded into radix-4 Booth digits before its register, and
+       with ``A_COPIES`` set a copy of ``a`` registered for each product
    * - ``lsbf_cmul_copies``
-     - pipelined complex multiplier that registers its own operands, one
-       copy for each real product, used where a sample or a setting would
-       otherwise drive the recoders of several products
+     - pipelined complex multiplier that takes ``a`` and ``b`` in one cycle
+       and registers a copy of ``a`` and the digits of ``b`` for each real
+       product, used where a sample or a setting would otherwise drive the
+       digit selects of several products
    * - ``lsbf_delay``
      - fixed delay line
    * - ``lsbf_ram_sp``, ``lsbf_ram_1r1w``
@@ -139,24 +141,45 @@ Units
      - register windows of the adaptive loop, navigation and handover
 
 The receive derotators and the ingest gain multiply through
-``lsbf_cmul_copies``. Each operand copy drives the recoders of one
+``lsbf_cmul_copies``. Each operand copy drives the digit selects of one
 product only, and ``GAIN_I``, ``GAIN_Q``, ``TX_CAL_I`` and ``TX_CAL_Q`` reach
-their multipliers through a register inside the unit instead of straight
-from the register block. The copies carry the ``keep`` attribute so that
-synthesis does not merge them. A new ``GAIN`` or ``TX_CAL`` value still
+their multipliers through a digit register inside the unit instead of
+straight from the register block. The copies carry the ``keep`` attribute so
+that synthesis does not merge them. A new ``GAIN`` or ``TX_CAL`` value still
 reaches every sample that the static-setting rule of the interface
 specification names.
 
 The coefficient products of the combiner and the spreader, the transmit
-pre-rotation and the transmit calibration recode their ``b`` operand
-(coefficient, sin and cos, ``TX_CAL``) into Booth digits in the register that
-holds it beside the products, so that register drives digit selects and no
-recoder sits in the product stage. The combiner's multipliers stop at the
+pre-rotation, the transmit calibration, the receive derotators and the ingest
+gain recode their ``b`` operand (coefficient, sin and cos, ``TX_CAL``,
+``GAIN``) into Booth digits in the register that holds it beside the
+products, so that register drives digit selects and no recoder sits in the
+product stage. The combiner's multipliers stop at the
 partial products. Each beam's carry-save trees take four rows per term, so no
 stage holds a four-term carry-propagate sum. The real tree gets one more row,
 the constant ``2 * N_ELEM * N_TAP``, which restores the ones that the inverted
 imaginary products lack. The trees take the stage that the multipliers gave
 up, so the combiner's latency is unchanged.
+
+The digit registers hold only the bits that can vary. The top digit of the
+signed upper half of ``b`` never selects ``2a`` when that half has an odd
+width. The top digit of the unsigned lower half is never negative, and it
+selects ``2a`` only when that half has an odd width. With the 18-bit
+operands of the default build each product keeps 28 of its 30 digit bits.
+
+The transmit pre-rotation forms the conjugate rotation for ``TX_CONJ`` by
+swapping I and Q of the sample before the multiplier and of the product
+after it, because ``j conj(v) (C + j S)`` is ``j conj(v (C - j S))``. The sine
+then reaches the digit registers unchanged, and ``TX_CONJ`` drives only the
+two selects.
+
+Each ingest lane registers ``DC``, ``SKEW`` and ``ELEM_EN`` before their first
+use, and masks a sample of a disabled element in the stage after the input
+register. A sample meets every setting at least a cycle after it is
+presented, so the static-setting rule holds as before. The ingest lanes and
+the beam output register ``cnt_clr`` once before their counters, so the
+element counters and the ``RX_SAT`` counters clear one cycle after
+``cnt_clr``, and the clear wins over an increment in that cycle.
 
 The Givens and phase CORDICs of the solver choose each step's direction a
 cycle ahead and register it once for each of the step's two adders. The
