@@ -32,7 +32,7 @@ module lsbf_cmul_parts #(
   // Leave the digit bits that never vary out of the registers
   // The top digit of an odd-width signed half never selects 2a, and the top
   // digit of the unsigned half is never negative and selects 2a only when
-  // that half is odd.
+  // that half has an odd width.
   localparam HI_TOP_TWO = (HI_W % 2 == 0) ? 1 : 0;
   localparam LO_TOP_TWO = (LO_W % 2 == 1) ? 1 : 0;
   localparam HI_KEPT_W = 3 * HI_DIGITS - 1 + HI_TOP_TWO;
