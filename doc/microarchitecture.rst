@@ -159,9 +159,7 @@ partial products. Each beam's carry-save trees take four rows per term, so no
 stage holds a four-term carry-propagate sum. The real tree gets one more row,
 the constant ``2 * N_ELEM * N_TAP``, which restores the ones that the inverted
 imaginary products lack. The trees take the stage that the multipliers gave
-up, so the combiner's latency is unchanged. Each beam's sums are registered
-beside the bank's shift, and the output stage shifts, rounds and saturates,
-so the shift reaches no logic before a register of the combiner.
+up, so the combiner's latency is unchanged.
 
 The digit registers hold only the bits that can vary. The top digit of the
 signed upper half of ``b`` never selects ``2a`` when that half has an odd

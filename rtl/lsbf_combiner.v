@@ -154,27 +154,20 @@ module lsbf_combiner #(
   // Shift, then round and saturate
   generate
     for (beam = 0; beam < N_BEAM; beam = beam + 1) begin : g_beam_out
-      reg  [   ACC_W-1:0] acc_re_reg;
-      reg  [   ACC_W-1:0] acc_im_reg;
-      reg  [ SHIFT_W-1:0] shift_reg;
-      wire [SCALED_W-1:0] scaled_re;
-      wire [SCALED_W-1:0] scaled_im;
-      wire [       Z_W:0] limited_re = round_saturate(scaled_re);
-      wire [       Z_W:0] limited_im = round_saturate(scaled_im);
+      wire [ SHIFT_W-1:0] beam_shift = shift[beam*SHIFT_W+:SHIFT_W];
+      reg  [SCALED_W-1:0] scaled_re_reg;
+      reg  [SCALED_W-1:0] scaled_im_reg;
+      wire [       Z_W:0] limited_re = round_saturate(scaled_re_reg);
+      wire [       Z_W:0] limited_im = round_saturate(scaled_im_reg);
       reg  [     Z_W-1:0] z_re_reg;
       reg  [     Z_W-1:0] z_im_reg;
       reg                 sat_reg;
 
-      // Register the sums beside the bank's shift, so the shift meets a register first
-      always @(posedge clk) begin
-        acc_re_reg <= acc_re[beam*ACC_W+:ACC_W];
-        acc_im_reg <= acc_im[beam*ACC_W+:ACC_W];
-        shift_reg  <= shift[beam*SHIFT_W+:SHIFT_W];
-      end
-
       // Keep one bit below the shifted point for the rounding step
-      assign scaled_re = $signed({acc_re_reg, 1'b0}) >>> shift_reg;
-      assign scaled_im = $signed({acc_im_reg, 1'b0}) >>> shift_reg;
+      always @(posedge clk) begin
+        scaled_re_reg <= $signed({acc_re[beam*ACC_W+:ACC_W], 1'b0}) >>> beam_shift;
+        scaled_im_reg <= $signed({acc_im[beam*ACC_W+:ACC_W], 1'b0}) >>> beam_shift;
+      end
 
       always @(posedge clk) begin
         z_re_reg <= limited_re[Z_W-1:0];
