@@ -154,8 +154,8 @@ pre-rotation, the transmit calibration, the receive derotators and the ingest
 gain recode their ``b`` operand (coefficient, sin and cos, ``TX_CAL``,
 ``GAIN``) into Booth digits in the register that holds it beside the
 products, so that register drives digit selects and no recoder sits in the
-product stage. The combiner's multipliers stop at the
-partial products. Each beam's carry-save trees take four rows per term, so no
+product stage. The combiner's multipliers stop at the partial products. Each
+beam's carry-save trees take four rows per term, so no
 stage holds a four-term carry-propagate sum. The real tree gets one more row,
 the constant ``2 * N_ELEM * N_TAP``, which restores the ones that the inverted
 imaginary products lack. The trees take the stage that the multipliers gave
@@ -178,7 +178,7 @@ use, and masks a sample of a disabled element in the stage after the input
 register. A sample meets every setting at least a cycle after it is
 presented, so the static-setting rule holds as before. The ingest lanes and
 the beam output register ``cnt_clr`` once before their counters, so the
-element counters and the ``RX_SAT`` counters clear one cycle after
+element counters and the ``OUT_SAT_CNT`` counters clear one cycle after
 ``cnt_clr``, and the clear wins over an increment in that cycle.
 
 The Givens and phase CORDICs of the solver choose each step's direction a
