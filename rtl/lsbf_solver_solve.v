@@ -29,6 +29,8 @@ module lsbf_solver_solve #(
     output wire [ENGINES*$clog2(N_BEAM*BLK)-1:0] sv_rd_addr,
     input  wire [          ENGINES*2*MANT_W-1:0] sv_rd_data,
 
+    input wire [N_BEAM-1:0] gen_hold,
+
     output wire                                       sol_valid,
     output wire [                                1:0] sol_beam,
     output wire                                       sol_fallback,
@@ -555,7 +557,61 @@ module lsbf_solver_solve #(
       .out_w_exp   (final_w_exp)
   );
 
-  // Publish the weights of the reported beam
+  // Keep each finished result in the working vector until it is published
+  // The beam's vector is not written again before its busy bit clears, which
+  // only the publication does, so the vector itself is the back buffer.
+  reg [N_BEAM-1:0] hold_reg;
+  reg [N_BEAM-1:0] ready_reg;
+  reg [EXP_W-1:0] ready_exp_reg[0:N_BEAM-1];
+  reg ready_fallback_reg[0:N_BEAM-1];
+  reg ready_weak_reg[0:N_BEAM-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg <= {N_BEAM{1'b0}};
+    end else begin
+      hold_reg <= gen_hold;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (final_out_valid) begin
+      ready_exp_reg[final_out_beam]      <= final_w_exp;
+      ready_fallback_reg[final_out_beam] <= final_fallback;
+      ready_weak_reg[final_out_beam]     <= final_weak;
+    end
+  end
+
+  // Pick the lowest ready beam that the generator does not hold
+  reg publish;
+  reg [BEAM_W-1:0] publish_beam;
+
+  always @(*) begin
+    publish      = 1'b0;
+    publish_beam = {BEAM_W{1'b0}};
+    for (bi = N_BEAM - 1; bi >= 0; bi = bi - 1) begin
+      if (ready_reg[bi] && !hold_reg[bi]) begin
+        publish      = 1'b1;
+        publish_beam = bi[BEAM_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || ctl_rst) begin
+      ready_reg <= {N_BEAM{1'b0}};
+    end else begin
+      for (bi = 0; bi < N_BEAM; bi = bi + 1) begin
+        if (final_out_valid && final_out_beam == bi[BEAM_W-1:0]) begin
+          ready_reg[bi] <= 1'b1;
+        end else if (publish && publish_beam == bi[BEAM_W-1:0]) begin
+          ready_reg[bi] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Make the picked result current
   reg [CPLX_W-1:0] w_reg[0:N_BEAM-1][0:N-1];
   reg [EXP_W-1:0] w_exp_reg[0:N_BEAM-1];
 
@@ -565,11 +621,12 @@ module lsbf_solver_solve #(
         w_exp_reg[bi] <= {EXP_W{1'b0}};
         for (ki = 0; ki < N; ki = ki + 1) w_reg[bi][ki] <= {CPLX_W{1'b0}};
       end
-    end else if (final_out_valid) begin
-      w_exp_reg[final_out_beam] <= final_fallback ? {EXP_W{1'b0}} : final_w_exp;
+    end else if (publish && !ctl_rst) begin
+      w_exp_reg[publish_beam] <= ready_fallback_reg[publish_beam] ?
+          {EXP_W{1'b0}} : ready_exp_reg[publish_beam];
       for (ki = 0; ki < N; ki = ki + 1) begin
-        w_reg[final_out_beam][ki] <= final_fallback ? {CPLX_W{1'b0}} : {
-          vec_reg[final_out_beam][ki][VW+MANT_W-1:VW], vec_reg[final_out_beam][ki][MANT_W-1:0]
+        w_reg[publish_beam][ki] <= ready_fallback_reg[publish_beam] ? {CPLX_W{1'b0}} : {
+          vec_reg[publish_beam][ki][VW+MANT_W-1:VW], vec_reg[publish_beam][ki][MANT_W-1:0]
         };
       end
     end
@@ -584,7 +641,7 @@ module lsbf_solver_solve #(
     end
   endgenerate
 
-  // Report once the weights are in place
+  // Report the publication in the cycle the new weights are current
   reg sol_valid_reg;
   reg [1:0] sol_beam_reg;
   reg sol_fallback_reg;
@@ -594,15 +651,15 @@ module lsbf_solver_solve #(
     if (!rst_n || ctl_rst) begin
       sol_valid_reg <= 1'b0;
     end else begin
-      sol_valid_reg <= final_out_valid;
+      sol_valid_reg <= publish;
     end
   end
 
   always @(posedge clk) begin
     sol_beam_reg             <= 2'd0;
-    sol_beam_reg[BEAM_W-1:0] <= final_out_beam;
-    sol_fallback_reg         <= final_fallback;
-    sol_weak_reg             <= final_weak;
+    sol_beam_reg[BEAM_W-1:0] <= publish_beam;
+    sol_fallback_reg         <= ready_fallback_reg[publish_beam];
+    sol_weak_reg             <= ready_weak_reg[publish_beam];
   end
 
   assign sol_valid    = sol_valid_reg;

@@ -264,6 +264,7 @@ task automatic clear_beams();
     done[b]  = 1'b0;
   end
   results = 0;
+  weights_read = 0;
 endtask
 
 task automatic solve_all();
@@ -368,6 +369,23 @@ task automatic run_named(input string test);
                SOLVER_BUDGET);
         errors++;
       end
+    end
+
+    // A beam that the generator holds publishes only once released, whole
+    "hold": begin
+      for (int b = 0; b < N_BEAM; b++) make_beam(b, 1, 20.0, 5.0, -1, 0, 1.0);
+      hold_force[0] <= 1'b1;
+      start_beams();
+      while (!dut.u_solve.ready_reg[0]) @(posedge clk);
+      repeat (200) @(posedge clk);
+      if (done[0]) begin
+        $error("beam 0 published while held");
+        errors++;
+      end
+      $display("[%0d] releasing beam 0", cycle);
+      hold_force[0] <= 1'b0;
+      wait_results();
+      for (int b = 0; b < N_BEAM; b++) check_weights(b);
     end
 
     // A control-plane reset drops every running solve, the next results are clean

@@ -33,7 +33,20 @@ module tb_solver #(
   logic [1:0] sol_beam;
   logic sol_fallback;
   logic sol_weak;
-  logic [N_BEAM*N_ELEM*CPLX_W-1:0] w_flat;
+  logic sol_h_rd_en;
+  logic [1:0] sol_h_rd_beam;
+  logic [4:0] sol_h_rd_elem;
+  logic [CPLX_W-1:0] sol_h_rd_data;
+  logic [N_BEAM-1:0] gen_hold = '0;
+  logic [N_BEAM-1:0] hold_force = '0;
+  logic gen_w_rd_en = 1'b0;
+  logic [1:0] gen_w_rd_beam = '0;
+  logic [4:0] gen_w_rd_elem = '0;
+  logic [CPLX_W-1:0] gen_w_rd_data;
+  logic reg_w_rd_en = 1'b0;
+  logic [1:0] reg_w_rd_beam = '0;
+  logic [4:0] reg_w_rd_elem = '0;
+  logic [CPLX_W-1:0] reg_w_rd_data;
   logic [N_BEAM*EXP_W-1:0] w_exp;
   logic ev_weak;
   logic ev_fallback;
@@ -44,29 +57,40 @@ module tb_solver #(
       .N_ELEM(N_ELEM),
       .N_BEAM(N_BEAM)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ctl_rst     (ctl_rst),
-      .cfg_load    (cfg_load),
-      .cfg_q_thresh(cfg_q_thresh),
-      .res_valid   (res_valid),
-      .res_beam    (res_beam),
-      .h_flat      (h_flat),
-      .h_exp       (h_exp),
-      .e_ref       (e_ref),
-      .snap_energy (snap_energy),
-      .snap_rd_en  (snap_rd_en),
-      .snap_rd_beam(snap_rd_beam),
-      .snap_rd_row (snap_rd_row),
-      .snap_rd_data(snap_rd_data),
-      .sol_valid   (sol_valid),
-      .sol_beam    (sol_beam),
-      .sol_fallback(sol_fallback),
-      .sol_weak    (sol_weak),
-      .w_flat      (w_flat),
-      .w_exp       (w_exp),
-      .ev_weak     (ev_weak),
-      .ev_fallback (ev_fallback)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctl_rst      (ctl_rst),
+      .cfg_load     (cfg_load),
+      .cfg_q_thresh (cfg_q_thresh),
+      .res_valid    (res_valid),
+      .res_beam     (res_beam),
+      .sol_h_rd_en  (sol_h_rd_en),
+      .sol_h_rd_beam(sol_h_rd_beam),
+      .sol_h_rd_elem(sol_h_rd_elem),
+      .sol_h_rd_data(sol_h_rd_data),
+      .h_exp        (h_exp),
+      .e_ref        (e_ref),
+      .snap_energy  (snap_energy),
+      .snap_rd_en   (snap_rd_en),
+      .snap_rd_beam (snap_rd_beam),
+      .snap_rd_row  (snap_rd_row),
+      .snap_rd_data (snap_rd_data),
+      .gen_hold     (gen_hold | hold_force),
+      .gen_w_rd_en  (gen_w_rd_en),
+      .gen_w_rd_beam(gen_w_rd_beam),
+      .gen_w_rd_elem(gen_w_rd_elem),
+      .gen_w_rd_data(gen_w_rd_data),
+      .reg_w_rd_en  (reg_w_rd_en),
+      .reg_w_rd_beam(reg_w_rd_beam),
+      .reg_w_rd_elem(reg_w_rd_elem),
+      .reg_w_rd_data(reg_w_rd_data),
+      .sol_valid    (sol_valid),
+      .sol_beam     (sol_beam),
+      .sol_fallback (sol_fallback),
+      .sol_weak     (sol_weak),
+      .w_exp        (w_exp),
+      .ev_weak      (ev_weak),
+      .ev_fallback  (ev_fallback)
   );
 
   // Correlator side: snapshot RAM with its two-cycle read
@@ -78,6 +102,15 @@ module tb_solver #(
   always_ff @(posedge clk) begin
     for (int e = 0; e < N_ELEM; e++) read_stage[e*32+:32] <= snap_mem[snap_rd_beam][snap_rd_row][e];
     read_out <= read_stage;
+  end
+
+  // Correlator side: channel vector read port, data one cycle after the
+  // address
+  always_ff @(posedge clk) begin
+    if (sol_h_rd_en) begin
+      sol_h_rd_data <= (int'(sol_h_rd_beam) < N_BEAM && int'(sol_h_rd_elem) < N_ELEM) ?
+          h_flat[(sol_h_rd_beam*N_ELEM+sol_h_rd_elem)*CPLX_W+:CPLX_W] : 'x;
+    end
   end
 
   // Settings and results of each beam
@@ -120,7 +153,7 @@ module tb_solver #(
         result_fallback[b] = sol_fallback;
         result_weak[b] = sol_weak;
         result_w_exp[b] = $signed(w_exp[b*EXP_W+:EXP_W]);
-        for (int e = 0; e < N_ELEM; e++) result_w[b][e] = w_flat[(b*N_ELEM+e)*CPLX_W+:CPLX_W];
+        read_queue.push_back(b);
         if (ev_fallback !== sol_fallback || ev_weak !== sol_weak) begin
           $error("beam %0d: events %b %b differ from the result %b %b", b, ev_fallback, ev_weak,
                  sol_fallback, sol_weak);
@@ -130,6 +163,42 @@ module tb_solver #(
         $display("[%0d] beam %0d reported: fallback %0d weak %0d w_exp %0d", cycle, b,
                  sol_fallback, sol_weak, result_w_exp[b]);
       end
+    end
+  end
+
+  // Generator side: read each reported beam's weights one element a cycle,
+  // holding the beam from the cycle before the first read to the cycle after
+  // the last
+  int read_queue[$];
+  int read_beam = -1;
+  int read_step = 0;
+  int weights_read = 0;
+  logic read_back = 1'b0;
+  int read_back_beam;
+  int read_back_elem;
+
+  always @(posedge clk) begin
+    if (read_back) begin
+      result_w[read_back_beam][read_back_elem] = gen_w_rd_data;
+      if (read_back_elem == N_ELEM - 1) weights_read++;
+    end
+    read_back <= gen_w_rd_en;
+    read_back_beam <= int'(gen_w_rd_beam);
+    read_back_elem <= int'(gen_w_rd_elem);
+    gen_w_rd_en <= 1'b0;
+    if (read_beam < 0 && read_queue.size() > 0) begin
+      read_beam = read_queue.pop_front();
+      read_step = 0;
+    end
+    if (read_beam >= 0) begin
+      gen_hold[read_beam] <= read_step <= N_ELEM + 1;
+      if (read_step >= 1 && read_step <= N_ELEM) begin
+        gen_w_rd_en   <= 1'b1;
+        gen_w_rd_beam <= 2'(read_beam);
+        gen_w_rd_elem <= 5'(read_step - 1);
+      end
+      read_step++;
+      if (read_step > N_ELEM + 2) read_beam = -1;
     end
   end
 
@@ -231,7 +300,7 @@ module tb_solver #(
   task automatic wait_results();
     int expected = 0;
     for (int b = 0; b < N_BEAM; b++) if (given[b]) expected++;
-    while (results < expected) @(posedge clk);
+    while (results < expected || weights_read < expected) @(posedge clk);
   endtask
 
   task automatic write_results(input string path);

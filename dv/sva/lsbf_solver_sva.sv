@@ -45,6 +45,13 @@ module lsbf_solver_sva #(
     input logic                                       res_valid,
     input logic [                                1:0] res_beam,
     input logic [                         N_BEAM-1:0] busy_reg,
+    input logic [                         N_BEAM-1:0] gen_hold,
+    input logic [                         N_BEAM-1:0] qr_done,
+    input logic [                         N_BEAM-1:0] copy_pend_reg,
+    input logic                                       copy_busy_reg,
+    input logic [                                1:0] copy_beam_reg,
+    input logic                                       copy_back_reg,
+    input logic [                                1:0] copy_back_beam_reg,
     input logic                                       sol_valid,
     input logic [                                1:0] sol_beam,
     input logic                                       sol_fallback,
@@ -122,6 +129,24 @@ module lsbf_solver_sva #(
   ) >= (1 << 20) && largest_part(
       sol_beam
   ) <= (1 << 22));
+
+  // Publish only a beam that the generator did not hold, and change a beam's
+  // weights only in its publication
+  for (genvar b = 0; b < N_BEAM; b++) begin : g_publish
+    a_publish_unheld :
+    assert property (sol_valid && sol_beam == b |-> !$past(gen_hold[b], 2));
+
+    a_weights_whole :
+    assert property (!(sol_valid && sol_beam == b) |-> $stable(
+        w_flat[b*N_ELEM*CPLX_W+:N_ELEM*CPLX_W]
+    ) && $stable(
+        w_exp[b*EXP_W+:EXP_W]
+    ));
+
+    a_copy_before_solve :
+    assert property (qr_done[b] |-> !copy_pend_reg[b] && !(copy_busy_reg && copy_beam_reg == b) &&
+        !(copy_back_reg && copy_back_beam_reg == b));
+  end
 
   // Finish every accepted result in bounded time
   for (genvar b = 0; b < N_BEAM; b++) begin : g_beam
@@ -353,20 +378,27 @@ bind lsbf_solver lsbf_solver_sva #(
     .N_ELEM(N_ELEM),
     .N_BEAM(N_BEAM)
 ) u_solver_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .ctl_rst     (ctl_rst),
-    .res_valid   (res_valid),
-    .res_beam    (res_beam),
-    .busy_reg    (busy_reg),
-    .sol_valid   (sol_valid),
-    .sol_beam    (sol_beam),
-    .sol_fallback(sol_fallback),
-    .sol_weak    (sol_weak),
-    .w_flat      (w_flat),
-    .w_exp       (w_exp),
-    .ev_weak     (ev_weak),
-    .ev_fallback (ev_fallback)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ctl_rst           (ctl_rst),
+    .res_valid         (res_valid),
+    .res_beam          (res_beam),
+    .busy_reg          (busy_reg),
+    .gen_hold          (gen_hold),
+    .qr_done           (qr_done),
+    .copy_pend_reg     (copy_pend_reg),
+    .copy_busy_reg     (copy_busy_reg),
+    .copy_beam_reg     (copy_beam_reg),
+    .copy_back_reg     (copy_back_reg),
+    .copy_back_beam_reg(copy_back_beam_reg),
+    .sol_valid         (sol_valid),
+    .sol_beam          (sol_beam),
+    .sol_fallback      (sol_fallback),
+    .sol_weak          (sol_weak),
+    .w_flat            (w_all),
+    .w_exp             (w_exp),
+    .ev_weak           (ev_weak),
+    .ev_fallback       (ev_fallback)
 );
 
 bind lsbf_solver_qr lsbf_solver_qr_sva #(
