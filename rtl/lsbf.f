@@ -38,6 +38,7 @@ rtl/lsbf_corr_beam.v
 rtl/lsbf_corr_elem.v
 rtl/lsbf_corr_snap.v
 rtl/lsbf_corr_lane.v
+rtl/lsbf_corr_taps.v
 rtl/lsbf_correlator.v
 rtl/lsbf_train_manual.v
 rtl/lsbf_coef_gen_mul.v

@@ -110,8 +110,11 @@ module lsbf_corr_lane #(
   reg [PHI_W-1:0] phi_meas1_reg;
 
   wire in_seq = state_reg == ST_SEQ1 || state_reg == ST_SEQ2;
-  wire tag_match = state_reg == ST_ARM1 && x_ts == start_tag_reg;
-  wire tag_passed = state_reg == ST_ARM1 && !tag_hold && x_ts > start_tag_reg;
+  // Keep the request's start tag as it came and subtract the lead behind the
+  // register, because the request path from the register block has no slack
+  wire [TS_W-1:0] arm_tag = start_tag_reg - LEAD;
+  wire tag_match = state_reg == ST_ARM1 && x_ts == arm_tag;
+  wire tag_passed = state_reg == ST_ARM1 && !tag_hold && x_ts > arm_tag;
   wire gap_end = state_reg == ST_ARM2 && gap_reg == {SPACING_W{1'b0}};
 
   // Count positions within a sequence, in signed offsets from its start
@@ -128,7 +131,7 @@ module lsbf_corr_lane #(
   // Latch the window settings
   always @(posedge clk) begin
     if (open) begin
-      start_tag_reg <= open_start - LEAD;
+      start_tag_reg <= open_start;
       len_reg       <= open_len;
       stride_reg    <= open_stride;
       spacing_reg   <= open_spacing;

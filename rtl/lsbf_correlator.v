@@ -8,82 +8,97 @@ module lsbf_correlator #(
     parameter N_BEAM = 4,
     parameter N_TAP  = 3
 ) (
-    input  wire                                        clk,
-    input  wire                                        rst_n,
-    input  wire                                        ctl_rst,
-    input  wire                                        treq_valid,
-    output wire                                        treq_ready,
-    input  wire [                                 1:0] treq_beam,
-    input  wire [                      `LSBF_TS_W-1:0] treq_start,
-    input  wire [              `LSBF_TRAIN_SLOT_W-1:0] treq_slot,
-    input  wire                                        treq_lag_set,
-    input  wire [                     `LSBF_LAG_W-1:0] treq_lag,
-    input  wire [`LSBF_LTAP_W*N_BEAM*N_ELEM*N_TAP-1:0] lag_taps,
-    input  wire [        `LSBF_TRAIN_LEN_W*N_BEAM-1:0] cfg_train_len,
-    input  wire [           `LSBF_STRIDE_W*N_BEAM-1:0] cfg_train_stride,
-    input  wire [              `LSBF_LAG_W*N_BEAM-1:0] cfg_train_lag,
-    input  wire [                          N_BEAM-1:0] cfg_train_lag_set,
-    input  wire [                 `LSBF_SPACING_W-1:0] cfg_train_spacing,
-    input  wire [                 `LSBF_PEAK_TH_W-1:0] cfg_peak_thresh,
-    input  wire [                          N_BEAM-1:0] apply_swap,
-    input  wire [           `LSBF_SHADOW_W*N_BEAM-1:0] shadow_state,
-    input  wire [                          N_ELEM-1:0] x_valid,
-    input  wire [             `LSBF_CPLX_W*N_ELEM-1:0] x_data,
-    input  wire [                      `LSBF_TS_W-1:0] x_ts,
-    input  wire                                        load_pending,
+    input  wire                                clk,
+    input  wire                                rst_n,
+    input  wire                                ctl_rst,
+    input  wire                                treq_valid,
+    output wire                                treq_ready,
+    input  wire [                         1:0] treq_beam,
+    input  wire [              `LSBF_TS_W-1:0] treq_start,
+    input  wire [      `LSBF_TRAIN_SLOT_W-1:0] treq_slot,
+    input  wire                                treq_lag_set,
+    input  wire [             `LSBF_LAG_W-1:0] treq_lag,
+    input  wire                                lag_wr_en,
+    input  wire [                         1:0] lag_wr_beam,
+    input  wire [                         4:0] lag_wr_elem,
+    input  wire [                         2:0] lag_wr_tap,
+    input  wire [            `LSBF_LTAP_W-1:0] lag_wr_data,
+    input  wire [`LSBF_TRAIN_LEN_W*N_BEAM-1:0] cfg_train_len,
+    input  wire [   `LSBF_STRIDE_W*N_BEAM-1:0] cfg_train_stride,
+    input  wire [      `LSBF_LAG_W*N_BEAM-1:0] cfg_train_lag,
+    input  wire [                  N_BEAM-1:0] cfg_train_lag_set,
+    input  wire [         `LSBF_SPACING_W-1:0] cfg_train_spacing,
+    input  wire [         `LSBF_PEAK_TH_W-1:0] cfg_peak_thresh,
+    input  wire [                  N_BEAM-1:0] apply_swap,
+    input  wire [   `LSBF_SHADOW_W*N_BEAM-1:0] shadow_state,
+    input  wire [                  N_ELEM-1:0] x_valid,
+    input  wire [     `LSBF_CPLX_W*N_ELEM-1:0] x_data,
+    input  wire [              `LSBF_TS_W-1:0] x_ts,
+    input  wire                                load_pending,
     // The beam tap's tag is only compared by the bound checker
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                      `LSBF_TS_W-1:0] r_ts,
+    input  wire [              `LSBF_TS_W-1:0] r_ts,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                                        r_valid,
-    input  wire [             `LSBF_CPLX_W*N_BEAM-1:0] r_data,
-    input  wire [            `LSBF_PHASE_W*N_BEAM-1:0] nco_phase,
-    input  wire                                        trn_win_req,
-    input  wire                                        trn_win_we,
+    input  wire                                r_valid,
+    input  wire [     `LSBF_CPLX_W*N_BEAM-1:0] r_data,
+    input  wire [    `LSBF_PHASE_W*N_BEAM-1:0] nco_phase,
+    input  wire                                trn_win_req,
+    input  wire                                trn_win_we,
     // The window decodes only its own offset bits
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                    `LSBF_ADDR_W-1:0] trn_win_addr,
+    input  wire [            `LSBF_ADDR_W-1:0] trn_win_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [                    `LSBF_DATA_W-1:0] trn_win_wdata,
-    input  wire [                    `LSBF_DATA_W-1:0] trn_win_wmask,
-    output wire                                        trn_win_ack,
-    output wire [                    `LSBF_DATA_W-1:0] trn_win_rdata,
-    output wire                                        trn_win_err,
-    input  wire                                        snp_win_req,
-    input  wire                                        snp_win_we,
+    input  wire [            `LSBF_DATA_W-1:0] trn_win_wdata,
+    input  wire [            `LSBF_DATA_W-1:0] trn_win_wmask,
+    output wire                                trn_win_ack,
+    output wire [            `LSBF_DATA_W-1:0] trn_win_rdata,
+    output wire                                trn_win_err,
+    input  wire                                snp_win_req,
+    input  wire                                snp_win_we,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                    `LSBF_ADDR_W-1:0] snp_win_addr,
+    input  wire [            `LSBF_ADDR_W-1:0] snp_win_addr,
     /* verilator lint_on UNUSEDSIGNAL */
     // Write data is refused in this window
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                    `LSBF_DATA_W-1:0] snp_win_wdata,
-    input  wire [                    `LSBF_DATA_W-1:0] snp_win_wmask,
+    input  wire [            `LSBF_DATA_W-1:0] snp_win_wdata,
+    input  wire [            `LSBF_DATA_W-1:0] snp_win_wmask,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                                        snp_win_ack,
-    output wire [                    `LSBF_DATA_W-1:0] snp_win_rdata,
-    output wire                                        snp_win_err,
-    input  wire                                        snap_rd_en,
-    input  wire [                                 1:0] snap_rd_beam,
-    input  wire [                `LSBF_SNAP_IDX_W-1:0] snap_rd_row,
-    output wire [             `LSBF_CPLX_W*N_ELEM-1:0] snap_rd_data,
-    output wire                                        res_valid,
-    output wire [                                 1:0] res_beam,
-    output wire                                        meas_valid,
-    output wire [                                 1:0] meas_beam,
-    output wire [ `LSBF_MANT_CPLX_W*N_BEAM*N_ELEM-1:0] h_flat,
-    output wire [              `LSBF_EXP_W*N_BEAM-1:0] h_exp,
-    output wire [             `LSBF_EREF_W*N_BEAM-1:0] e_ref,
-    output wire [            `LSBF_SNAPE_W*N_BEAM-1:0] snap_energy,
-    output wire [            `LSBF_PHASE_W*N_BEAM-1:0] theta_ref,
-    output wire [              `LSBF_PHI_W*N_BEAM-1:0] phi_meas1,
-    output wire [              `LSBF_PHI_W*N_BEAM-1:0] phi_meas2,
-    output wire [             `LSBF_FREQ_W*N_BEAM-1:0] resid_freq,
-    output wire [              `LSBF_LAG_W*N_BEAM-1:0] peak_lag,
-    output wire [              `LSBF_LAG_W*N_BEAM-1:0] track_lag,
-    output wire [                          N_BEAM-1:0] peak_detect,
-    output wire [                          N_BEAM-1:0] train_busy,
-    output wire                                        ev_train_skip,
-    output wire                                        ev_slot_conflict
+    output wire                                snp_win_ack,
+    output wire [            `LSBF_DATA_W-1:0] snp_win_rdata,
+    output wire                                snp_win_err,
+    input  wire                                snap_rd_en,
+    input  wire [                         1:0] snap_rd_beam,
+    input  wire [        `LSBF_SNAP_IDX_W-1:0] snap_rd_row,
+    output wire [     `LSBF_CPLX_W*N_ELEM-1:0] snap_rd_data,
+    output wire                                res_valid,
+    output wire [                         1:0] res_beam,
+    output wire                                meas_valid,
+    output wire [                         1:0] meas_beam,
+    input  wire                                gen_h_rd_en,
+    input  wire [                         1:0] gen_h_rd_beam,
+    input  wire [                         4:0] gen_h_rd_elem,
+    output wire [       `LSBF_MANT_CPLX_W-1:0] gen_h_rd_data,
+    input  wire                                reg_h_rd_en,
+    input  wire [                         1:0] reg_h_rd_beam,
+    input  wire [                         4:0] reg_h_rd_elem,
+    output wire [       `LSBF_MANT_CPLX_W-1:0] reg_h_rd_data,
+    input  wire                                sol_h_rd_en,
+    input  wire [                         1:0] sol_h_rd_beam,
+    input  wire [                         4:0] sol_h_rd_elem,
+    output wire [       `LSBF_MANT_CPLX_W-1:0] sol_h_rd_data,
+    output wire [      `LSBF_EXP_W*N_BEAM-1:0] h_exp,
+    output wire [     `LSBF_EREF_W*N_BEAM-1:0] e_ref,
+    output wire [    `LSBF_SNAPE_W*N_BEAM-1:0] snap_energy,
+    output wire [    `LSBF_PHASE_W*N_BEAM-1:0] theta_ref,
+    output wire [      `LSBF_PHI_W*N_BEAM-1:0] phi_meas1,
+    output wire [      `LSBF_PHI_W*N_BEAM-1:0] phi_meas2,
+    output wire [     `LSBF_FREQ_W*N_BEAM-1:0] resid_freq,
+    output wire [      `LSBF_LAG_W*N_BEAM-1:0] peak_lag,
+    output wire [      `LSBF_LAG_W*N_BEAM-1:0] track_lag,
+    output wire [                  N_BEAM-1:0] peak_detect,
+    output wire [                  N_BEAM-1:0] train_busy,
+    output wire                                ev_train_skip,
+    output wire                                ev_slot_conflict
 );
 
   localparam CPLX_W = `LSBF_CPLX_W;
@@ -534,7 +549,28 @@ module lsbf_correlator #(
   assign snp_win_rdata = snp_word_reg;
   assign snp_win_err   = snp_err_reg;
 
+  // Keep the correlator's own copy of the Lagrange taps
+  wire [TAP_W*N_BEAM*N_ELEM*N_TAP-1:0] lag_taps;
+
+  lsbf_corr_taps #(
+      .N_ELEM(N_ELEM),
+      .N_BEAM(N_BEAM),
+      .N_TAP (N_TAP)
+  ) u_taps (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl_rst    (ctl_rst),
+      .lag_wr_en  (lag_wr_en),
+      .lag_wr_beam(lag_wr_beam),
+      .lag_wr_elem(lag_wr_elem),
+      .lag_wr_tap (lag_wr_tap),
+      .lag_wr_data(lag_wr_data),
+      .taps       (lag_taps)
+  );
+
   // Build one lane per beam
+  wire [MANT_CPLX_W*N_BEAM*N_ELEM-1:0] h_flat;
+
   wire [N_BEAM-1:0] lane_res;
   wire [N_BEAM-1:0] lane_meas;
 
@@ -635,9 +671,47 @@ module lsbf_correlator #(
     end
   end
 
-  assign res_valid  = res_valid_reg;
-  assign res_beam   = res_beam_reg;
+  // Serve the channel vectors one element a cycle on each read port
+  reg [MANT_CPLX_W-1:0] gen_h_pick;
+  reg [MANT_CPLX_W-1:0] reg_h_pick;
+  reg [MANT_CPLX_W-1:0] sol_h_pick;
+  reg [MANT_CPLX_W-1:0] gen_h_rd_data_reg;
+  reg [MANT_CPLX_W-1:0] reg_h_rd_data_reg;
+  reg [MANT_CPLX_W-1:0] sol_h_rd_data_reg;
+  integer k;
+
+  always @(*) begin
+    gen_h_pick = {MANT_CPLX_W{1'b0}};
+    reg_h_pick = {MANT_CPLX_W{1'b0}};
+    sol_h_pick = {MANT_CPLX_W{1'b0}};
+    for (i = 0; i < N_BEAM; i = i + 1) begin
+      for (k = 0; k < N_ELEM; k = k + 1) begin
+        if (gen_h_rd_beam == i[1:0] && gen_h_rd_elem == k[4:0]) begin
+          gen_h_pick = h_flat[(i*N_ELEM+k)*MANT_CPLX_W+:MANT_CPLX_W];
+        end
+        if (reg_h_rd_beam == i[1:0] && reg_h_rd_elem == k[4:0]) begin
+          reg_h_pick = h_flat[(i*N_ELEM+k)*MANT_CPLX_W+:MANT_CPLX_W];
+        end
+        if (sol_h_rd_beam == i[1:0] && sol_h_rd_elem == k[4:0]) begin
+          sol_h_pick = h_flat[(i*N_ELEM+k)*MANT_CPLX_W+:MANT_CPLX_W];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gen_h_rd_en) gen_h_rd_data_reg <= gen_h_pick;
+    if (reg_h_rd_en) reg_h_rd_data_reg <= reg_h_pick;
+    if (sol_h_rd_en) sol_h_rd_data_reg <= sol_h_pick;
+  end
+
+  assign gen_h_rd_data = gen_h_rd_data_reg;
+  assign reg_h_rd_data = reg_h_rd_data_reg;
+  assign sol_h_rd_data = sol_h_rd_data_reg;
+
+  assign res_valid = res_valid_reg;
+  assign res_beam = res_beam_reg;
   assign meas_valid = meas_valid_reg;
-  assign meas_beam  = meas_beam_reg;
+  assign meas_beam = meas_beam_reg;
 
 endmodule

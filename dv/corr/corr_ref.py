@@ -144,9 +144,30 @@ class Scenario:
                             rq=self.rq, rv=self.rv, ph=self.ph, taps=self.taps, delay=self.delay,
                             gain=self.gain, trn=np.array([np.stack(s) for s in self.trn]))
         meta.update(n_elem=self.n_elem, n_beam=self.n_beam, n_tap=self.n_tap, windows=self.windows,
-                    events=self.events)
+                    events=self.events, resets=[at for at, _, kind, _ in self.cmds if kind == "ctlrst"])
         with open(os.path.join(outdir, "meta.json"), "w") as f:
             json.dump(meta, f, indent=1)
+
+
+def zero_delay_taps(n_tap):
+    """Taps of zero element delay by the interface specification's bit-exact Lagrange formula."""
+    if n_tap == 1:
+        return np.array([65536])
+    position = (n_tap - 1) * 2**15
+    taps = []
+    for k in range(n_tap):
+        q = 1
+        for m in range(n_tap):
+            if m != k:
+                q *= k - m
+        t = (2**21 + abs(q)) // (2 * abs(q))
+        if q < 0:
+            t = -t
+        for m in range(n_tap):
+            if m != k:
+                t = (t * (position - m * 2**16) + 2**15) >> 16
+        taps.append((t + 2**3) >> 4)
+    return np.array(taps)
 
 
 def lagrange(d, n_tap):
@@ -467,6 +488,9 @@ def reference(meta, stim):
         spacing = max(w["spacing"], length + 64)
         si, sq = (np.array(v[:length], dtype=np.int64) for v in stim["trn"][w["slot"]])
         taps = stim["taps"][b].astype(np.int64)
+        # A control-plane reset before the request leaves the correlator's taps at zero delay
+        if any(at < w.get("request", w["t0"]) for at in meta.get("resets", [])):
+            taps = np.tile(zero_delay_taps(n_tap), (n_elem, 1)).astype(np.int64)
         out = dict(beam=b)
 
         def correlate(start, ci_src, cq_src):
@@ -593,7 +617,12 @@ def check(outdir):
                                 detect=int(p[8]), track=int(p[9])))
                 h_log[len(res) - 1] = []
             elif p[0] == "h":
-                h_log[len(res) - 1].append((int(p[3]), int(p[4])))
+                # The channel vector is read after its event, so it belongs to the beam's latest one
+                owner = max((i for i, r in enumerate(res) if r["beam"] == int(p[1])), default=None)
+                if owner is None:
+                    print(f"check: channel vector before any event of its beam: {line.strip()!r}")
+                    return 1
+                h_log[owner].append((int(p[3]), int(p[4])))
             elif p[0] == "meas":
                 # An unknown residual frequency is kept as None and fails below
                 meas.append(dict(cycle=int(p[1]), beam=int(p[2]), phi1=int(p[3]), phi2=int(p[4]),

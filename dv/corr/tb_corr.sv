@@ -43,7 +43,11 @@ module tb_corr #(
   logic [1:0] treq_slot = 0;
   logic treq_lag_set = 0;
   logic [3:0] treq_lag = 0;
-  logic [18*N_TAPS-1:0] lag_taps;
+  logic lag_wr_en = 0;
+  logic [1:0] lag_wr_beam = 0;
+  logic [4:0] lag_wr_elem = 0;
+  logic [2:0] lag_wr_tap = 0;
+  logic [17:0] lag_wr_data = 0;
   logic [9*N_BEAM-1:0] cfg_train_len = 0;
   logic [8*N_BEAM-1:0] cfg_train_stride = 0;
   logic [4*N_BEAM-1:0] cfg_train_lag = 0;
@@ -80,7 +84,12 @@ module tb_corr #(
   wire [1:0] res_beam;
   wire meas_valid;
   wire [1:0] meas_beam;
-  wire [MANT_CPLX_W*N_BEAM*N_ELEM-1:0] h_flat;
+  logic h_rd_en = 0;
+  logic [1:0] h_rd_beam = 0;
+  logic [4:0] h_rd_elem = 0;
+  wire [MANT_CPLX_W-1:0] gen_h_rd_data;
+  wire [MANT_CPLX_W-1:0] reg_h_rd_data;
+  wire [MANT_CPLX_W-1:0] sol_h_rd_data;
   wire [8*N_BEAM-1:0] h_exp;
   wire [48*N_BEAM-1:0] e_ref;
   wire [48*N_BEAM-1:0] snap_energy;
@@ -110,7 +119,11 @@ module tb_corr #(
       .treq_slot        (treq_slot),
       .treq_lag_set     (treq_lag_set),
       .treq_lag         (treq_lag),
-      .lag_taps         (lag_taps),
+      .lag_wr_en        (lag_wr_en),
+      .lag_wr_beam      (lag_wr_beam),
+      .lag_wr_elem      (lag_wr_elem),
+      .lag_wr_tap       (lag_wr_tap),
+      .lag_wr_data      (lag_wr_data),
       .cfg_train_len    (cfg_train_len),
       .cfg_train_stride (cfg_train_stride),
       .cfg_train_lag    (cfg_train_lag),
@@ -151,7 +164,18 @@ module tb_corr #(
       .res_beam         (res_beam),
       .meas_valid       (meas_valid),
       .meas_beam        (meas_beam),
-      .h_flat           (h_flat),
+      .gen_h_rd_en      (h_rd_en),
+      .gen_h_rd_beam    (h_rd_beam),
+      .gen_h_rd_elem    (h_rd_elem),
+      .gen_h_rd_data    (gen_h_rd_data),
+      .reg_h_rd_en      (h_rd_en),
+      .reg_h_rd_beam    (h_rd_beam),
+      .reg_h_rd_elem    (h_rd_elem),
+      .reg_h_rd_data    (reg_h_rd_data),
+      .sol_h_rd_en      (h_rd_en),
+      .sol_h_rd_beam    (h_rd_beam),
+      .sol_h_rd_elem    (h_rd_elem),
+      .sol_h_rd_data    (sol_h_rd_data),
       .h_exp            (h_exp),
       .e_ref            (e_ref),
       .snap_energy      (snap_energy),
@@ -210,11 +234,7 @@ module tb_corr #(
                   $signed(h_exp[res_beam*8+:8]), e_ref[res_beam*48+:48],
                   snap_energy[res_beam*48+:48], theta_ref[res_beam*32+:32],
                   peak_lag[res_beam*4+:4], peak_detect[res_beam], track_lag[res_beam*4+:4]);
-        for (int e = 0; e < N_ELEM; e++) begin
-          $fdisplay(log_fd, "h %0d %0d %0d %0d", res_beam, e,
-                    $signed(h_flat[(res_beam*N_ELEM+e)*MANT_CPLX_W+:24]),
-                    $signed(h_flat[(res_beam*N_ELEM+e)*MANT_CPLX_W+24+:24]));
-        end
+        h_queue.push_back(int'(res_beam));
       end
       if (meas_valid) begin
         $fdisplay(log_fd, "meas %0d %0d %0d %0d %0d %h", now, meas_beam,
@@ -225,6 +245,60 @@ module tb_corr #(
       if (ev_slot_conflict) $fdisplay(log_fd, "conflict %0d", now);
     end
   end
+
+  // Read each reported channel vector on all three read ports, one element a
+  // cycle, and log it when the data returns a cycle later
+  int h_queue[$];
+  int h_beam = -1;
+  int h_elem = 0;
+  logic h_back = 0;
+  int h_back_beam;
+  int h_back_elem;
+
+  always @(posedge clk) begin
+    if (h_back) begin
+      if (gen_h_rd_data !== reg_h_rd_data || gen_h_rd_data !== sol_h_rd_data) begin
+        errors++;
+        $error("tb_corr: read ports differ on beam %0d element %0d: %h %h %h", h_back_beam,
+               h_back_elem, gen_h_rd_data, reg_h_rd_data, sol_h_rd_data);
+      end
+      $fdisplay(log_fd, "h %0d %0d %0d %0d", h_back_beam, h_back_elem,
+                $signed(gen_h_rd_data[23:0]), $signed(gen_h_rd_data[47:24]));
+    end
+    h_back <= h_rd_en;
+    h_back_beam <= int'(h_rd_beam);
+    h_back_elem <= int'(h_rd_elem);
+    h_rd_en <= 1'b0;
+    if (h_beam < 0 && h_queue.size() > 0) begin
+      h_beam = h_queue.pop_front();
+      h_elem = 0;
+    end
+    if (h_beam >= 0) begin
+      h_rd_en   <= 1'b1;
+      h_rd_beam <= 2'(h_beam);
+      h_rd_elem <= 5'(h_elem);
+      h_elem++;
+      if (h_elem == N_ELEM) h_beam = -1;
+    end
+  end
+
+  // Write every tap once after reset, one a cycle, as the generator's stream
+  // does. A control-plane reset returns the copy to zero delay.
+  bit taps_written = 0;
+
+  task automatic write_taps();
+    for (int i = 0; i < N_TAPS; i++) begin
+      @(posedge clk);
+      lag_wr_en   <= 1'b1;
+      lag_wr_beam <= 2'(i / (N_ELEM * N_TAP));
+      lag_wr_elem <= 5'((i / N_TAP) % N_ELEM);
+      lag_wr_tap  <= 3'(i % N_TAP);
+      lag_wr_data <= tap_mem[i];
+    end
+    @(posedge clk);
+    lag_wr_en <= 1'b0;
+    taps_written = 1;
+  endtask
 
   // Log every solver read with the data of its third cycle
   logic [1:0] rd_en_pipe = 0;
@@ -423,17 +497,23 @@ module tb_corr #(
     $readmemh({dir, "/ph.hex"}, ph_mem);
     $readmemh({dir, "/trn.hex"}, trn_mem);
     $readmemh({dir, "/taps.hex"}, tap_mem);
-    for (int i = 0; i < N_TAPS; i++) lag_taps[i*18+:18] = tap_mem[i];
     log_fd = $fopen({dir, "/sim.txt"}, "w");
 
     // Leave reset and load the training slots
     repeat (4) @(negedge clk);
     rst_n = 1;
+    fork
+      write_taps();
+    join_none
     $display("tb_corr: loading training slots");
     for (int k = 0; k < 1024; k++) begin
       logic [31:0] word;
       int cycles;
       trn_access(1, 16'h2000 + 16'(4 * k), trn_mem[k], 4'hF, word, cycles);
+    end
+    if (!taps_written) begin
+      errors++;
+      $error("tb_corr: taps still being written when the commands start");
     end
     $display("tb_corr: running commands from cycle %0d", now);
     run_commands();
