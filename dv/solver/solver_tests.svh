@@ -371,6 +371,15 @@ task automatic run_named(input string test);
       end
     end
 
+    // One beam alone, cycles from its res_valid to its result
+    "single": begin
+      make_beam(0, 3, 30.0, 0.0, -1, 0, 1.0);
+      solve_all();
+      check_weights(0);
+      $display("MEASURE N_ELEM %0d beams %0d: %0d cycles from res_valid to the result of one beam",
+               N_ELEM, N_BEAM, last_done() - first_start());
+    end
+
     // A beam that the generator holds publishes only once released, whole
     "hold": begin
       for (int b = 0; b < N_BEAM; b++) make_beam(b, 1, 20.0, 5.0, -1, 0, 1.0);
