@@ -7,54 +7,60 @@ module lsbf_regs_adapt #(
     parameter N_ELEM = 16,
     parameter N_BEAM = 4
 ) (
-    input  wire                                       clk,
-    input  wire                                       rst_n,
-    input  wire                                       win_req,
-    input  wire                                       win_we,
+    input  wire                                clk,
+    input  wire                                rst_n,
+    input  wire                                win_req,
+    input  wire                                win_we,
     // Byte lane bits are zero on the register bus
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                   `LSBF_ADDR_W-1:0] win_addr,
+    input  wire [            `LSBF_ADDR_W-1:0] win_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [                   `LSBF_DATA_W-1:0] win_wdata,
-    input  wire [                   `LSBF_DATA_W-1:0] win_wmask,
-    output wire                                       win_ack,
-    output wire [                   `LSBF_DATA_W-1:0] win_rdata,
-    output wire                                       win_err,
-    output wire [                `LSBF_SPACING_W-1:0] cfg_train_spacing,
-    output wire [                   `LSBF_LOAD_W-1:0] cfg_load,
-    output wire [                    `LSBF_QTH_W-1:0] cfg_q_thresh,
-    output wire [                `LSBF_PEAK_TH_W-1:0] cfg_peak_thresh,
-    output wire [               `LSBF_TX_LEVEL_W-1:0] cfg_tx_level,
-    output wire [                 `LSBF_FS_REF_W-1:0] cfg_fs_ref,
-    output wire [                      32*N_BEAM-1:0] cfg_train_offset,
-    output wire [       `LSBF_TRAIN_LEN_W*N_BEAM-1:0] cfg_train_len,
-    output wire [             `LSBF_LAG_W*N_BEAM-1:0] cfg_train_lag,
-    output wire [                         N_BEAM-1:0] cfg_train_lag_set,
-    output wire [          `LSBF_STRIDE_W*N_BEAM-1:0] cfg_train_stride,
-    output wire [                         N_BEAM-1:0] cfg_train_en,
-    output wire [                         N_BEAM-1:0] cfg_steer_only,
-    output wire [             `LSBF_DIR_W*N_BEAM-1:0] cfg_dir_u,
-    output wire [             `LSBF_DIR_W*N_BEAM-1:0] cfg_dir_v,
-    output wire [         `LSBF_CARRIER_W*N_BEAM-1:0] cfg_carrier,
-    output wire [                         N_BEAM-1:0] resteer_sw,
-    output wire [             `LSBF_POS_W*N_ELEM-1:0] cfg_pos_x,
-    output wire [             `LSBF_POS_W*N_ELEM-1:0] cfg_pos_y,
-    input  wire [             `LSBF_LAG_W*N_BEAM-1:0] track_lag,
-    input  wire [             `LSBF_LAG_W*N_BEAM-1:0] peak_lag,
-    input  wire [                         N_BEAM-1:0] peak_detect,
-    input  wire [                         N_BEAM-1:0] train_busy,
-    input  wire [             `LSBF_EXP_W*N_BEAM-1:0] h_exp,
-    input  wire [             `LSBF_EXP_W*N_BEAM-1:0] w_exp,
-    input  wire [            `LSBF_FREQ_W*N_BEAM-1:0] resid_freq,
-    input  wire [             `LSBF_PHI_W*N_BEAM-1:0] phi_meas1,
-    input  wire [             `LSBF_PHI_W*N_BEAM-1:0] phi_meas2,
-    input  wire [           `LSBF_PHASE_W*N_BEAM-1:0] theta_ref,
-    input  wire [`LSBF_MANT_CPLX_W*N_BEAM*N_ELEM-1:0] h_flat,
-    input  wire [`LSBF_MANT_CPLX_W*N_BEAM*N_ELEM-1:0] w_flat,
-    input  wire                                       sol_valid,
-    input  wire [               `LSBF_BEAM_IDX_W-1:0] sol_beam,
-    input  wire                                       sol_fallback,
-    input  wire                                       sol_weak
+    input  wire [            `LSBF_DATA_W-1:0] win_wdata,
+    input  wire [            `LSBF_DATA_W-1:0] win_wmask,
+    output wire                                win_ack,
+    output wire [            `LSBF_DATA_W-1:0] win_rdata,
+    output wire                                win_err,
+    output wire [         `LSBF_SPACING_W-1:0] cfg_train_spacing,
+    output wire [            `LSBF_LOAD_W-1:0] cfg_load,
+    output wire [             `LSBF_QTH_W-1:0] cfg_q_thresh,
+    output wire [         `LSBF_PEAK_TH_W-1:0] cfg_peak_thresh,
+    output wire [        `LSBF_TX_LEVEL_W-1:0] cfg_tx_level,
+    output wire [          `LSBF_FS_REF_W-1:0] cfg_fs_ref,
+    output wire [               32*N_BEAM-1:0] cfg_train_offset,
+    output wire [`LSBF_TRAIN_LEN_W*N_BEAM-1:0] cfg_train_len,
+    output wire [      `LSBF_LAG_W*N_BEAM-1:0] cfg_train_lag,
+    output wire [                  N_BEAM-1:0] cfg_train_lag_set,
+    output wire [   `LSBF_STRIDE_W*N_BEAM-1:0] cfg_train_stride,
+    output wire [                  N_BEAM-1:0] cfg_train_en,
+    output wire [                  N_BEAM-1:0] cfg_steer_only,
+    output wire [      `LSBF_DIR_W*N_BEAM-1:0] cfg_dir_u,
+    output wire [      `LSBF_DIR_W*N_BEAM-1:0] cfg_dir_v,
+    output wire [  `LSBF_CARRIER_W*N_BEAM-1:0] cfg_carrier,
+    output wire [                  N_BEAM-1:0] resteer_sw,
+    output wire [      `LSBF_POS_W*N_ELEM-1:0] cfg_pos_x,
+    output wire [      `LSBF_POS_W*N_ELEM-1:0] cfg_pos_y,
+    input  wire [      `LSBF_LAG_W*N_BEAM-1:0] track_lag,
+    input  wire [      `LSBF_LAG_W*N_BEAM-1:0] peak_lag,
+    input  wire [                  N_BEAM-1:0] peak_detect,
+    input  wire [                  N_BEAM-1:0] train_busy,
+    input  wire [      `LSBF_EXP_W*N_BEAM-1:0] h_exp,
+    input  wire [      `LSBF_EXP_W*N_BEAM-1:0] w_exp,
+    input  wire [     `LSBF_FREQ_W*N_BEAM-1:0] resid_freq,
+    input  wire [      `LSBF_PHI_W*N_BEAM-1:0] phi_meas1,
+    input  wire [      `LSBF_PHI_W*N_BEAM-1:0] phi_meas2,
+    input  wire [    `LSBF_PHASE_W*N_BEAM-1:0] theta_ref,
+    output wire                                reg_h_rd_en,
+    output wire [                         1:0] reg_h_rd_beam,
+    output wire [                         4:0] reg_h_rd_elem,
+    input  wire [       `LSBF_MANT_CPLX_W-1:0] reg_h_rd_data,
+    output wire                                reg_w_rd_en,
+    output wire [                         1:0] reg_w_rd_beam,
+    output wire [                         4:0] reg_w_rd_elem,
+    input  wire [       `LSBF_MANT_CPLX_W-1:0] reg_w_rd_data,
+    input  wire                                sol_valid,
+    input  wire [        `LSBF_BEAM_IDX_W-1:0] sol_beam,
+    input  wire                                sol_fallback,
+    input  wire                                sol_weak
 );
 
   localparam DW = `LSBF_DATA_W;
@@ -94,7 +100,15 @@ module lsbf_regs_adapt #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Latch the request in its first cycle, answer in the second
+  // A channel vector or weight read waits two more cycles for its holder's
+  // read port.
   reg           pend_reg;
+  reg           hw_rd_reg;
+  reg           hw_wait_reg;
+  reg           hw_weight_reg;
+  reg           hw_q_reg;
+  reg  [BI-1:0] hw_beam_reg;
+  reg  [EI-1:0] hw_elem_reg;
   reg           we_reg;
   reg           err_reg;
   reg  [DW-1:0] rdata_reg;
@@ -104,7 +118,7 @@ module lsbf_regs_adapt #(
   reg  [   7:0] offset_reg;
   reg  [EI-1:0] index_reg;
 
-  wire          start = win_req && !pend_reg;
+  wire          start = win_req && !pend_reg && !hw_rd_reg && !hw_wait_reg;
 
   // Decode the window
   localparam KIND_GLB = 3'd0;
@@ -168,8 +182,6 @@ module lsbf_regs_adapt #(
   reg     [              DW-1:0] sel_phi;
   reg     [              DW-1:0] sel_theta;
   reg     [              DW-1:0] sel_pos;
-  reg     [              XW-1:0] sel_h;
-  reg     [              XW-1:0] sel_w;
   integer                        b;
   integer                        e;
 
@@ -186,8 +198,6 @@ module lsbf_regs_adapt #(
     sel_phi     = {DW{1'b0}};
     sel_theta   = {DW{1'b0}};
     sel_pos     = {DW{1'b0}};
-    sel_h       = {XW{1'b0}};
-    sel_w       = {XW{1'b0}};
     for (b = 0; b < N_BEAM; b = b + 1) begin
       if (index[BI-1:0] == b[BI-1:0]) begin
         sel_offset = offset_cfg_reg[b*32+:32];
@@ -213,27 +223,17 @@ module lsbf_regs_adapt #(
     for (e = 0; e < N_ELEM; e = e + 1) begin
       if (index == e[EI-1:0]) sel_pos = pos_reg[e*DW+:DW];
     end
-    for (b = 0; b < N_BEAM; b = b + 1) begin
-      for (e = 0; e < N_ELEM; e = e + 1) begin
-        if (hw_beam == b[BI-1:0] && hw_elem == e[EI-1:0]) begin
-          sel_h = h_flat[(b*N_ELEM+e)*XW+:XW];
-          sel_w = w_flat[(b*N_ELEM+e)*XW+:XW];
-        end
-      end
-    end
   end
 
   // Select the addressed register
   reg          mapped;
   reg          read_only;
   reg [DW-1:0] word;
-  reg [MW-1:0] hw_part;
 
   always @* begin
     mapped    = 1'b0;
     read_only = 1'b0;
     word      = {DW{1'b0}};
-    hw_part   = {MW{1'b0}};
     case (kind)
       KIND_GLB: begin
         mapped = 1'b1;
@@ -280,10 +280,6 @@ module lsbf_regs_adapt #(
       end
       KIND_HW: begin
         mapped = BEAM_ONES[hw_beam] && ELEM_ONES[hw_elem] && !win_we;
-        hw_part = win_addr[`LSBF_ADDR_HW_Q] ?
-            (win_addr[`LSBF_ADDR_HW_WEIGHT] ? sel_w[XW-1:MW] : sel_h[XW-1:MW]) :
-            (win_addr[`LSBF_ADDR_HW_WEIGHT] ? sel_w[MW-1:0] : sel_h[MW-1:0]);
-        word = {{(DW - MW) {hw_part[MW-1]}}, hw_part};
       end
       default: mapped = 1'b0;
     endcase
@@ -301,14 +297,39 @@ module lsbf_regs_adapt #(
   wire cfg_bad = kind == KIND_BEAM && offset[5:0] == `LSBF_BREG_TRAIN_CFG && win_we &&
       (len_new == {LW{1'b0}} || len_new > LEN_MAX || stride_new < STRIDE_MIN);
   wire bad = !mapped || cfg_bad;
+  wire hw_read = kind == KIND_HW && !bad;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pend_reg <= 1'b0;
+      pend_reg    <= 1'b0;
+      hw_rd_reg   <= 1'b0;
+      hw_wait_reg <= 1'b0;
     end else begin
-      pend_reg <= start;
+      hw_rd_reg   <= start && hw_read;
+      hw_wait_reg <= hw_rd_reg;
+      pend_reg    <= (start && !hw_read) || hw_wait_reg;
     end
   end
+
+  // Read one element from the unit that holds it
+  wire [XW-1:0] hw_data = hw_weight_reg ? reg_w_rd_data : reg_h_rd_data;
+  wire [MW-1:0] hw_part = hw_q_reg ? hw_data[XW-1:MW] : hw_data[MW-1:0];
+
+  always @(posedge clk) begin
+    if (start) begin
+      hw_weight_reg <= win_addr[`LSBF_ADDR_HW_WEIGHT];
+      hw_q_reg      <= win_addr[`LSBF_ADDR_HW_Q];
+      hw_beam_reg   <= hw_beam;
+      hw_elem_reg   <= hw_elem;
+    end
+  end
+
+  assign reg_h_rd_en   = hw_rd_reg && !hw_weight_reg;
+  assign reg_h_rd_beam = hw_beam_reg;
+  assign reg_h_rd_elem = hw_elem_reg;
+  assign reg_w_rd_en   = hw_rd_reg && hw_weight_reg;
+  assign reg_w_rd_beam = hw_beam_reg;
+  assign reg_w_rd_elem = hw_elem_reg;
 
   always @(posedge clk) begin
     if (start) begin
@@ -321,6 +342,7 @@ module lsbf_regs_adapt #(
       offset_reg <= offset;
       index_reg  <= index;
     end
+    if (hw_wait_reg) rdata_reg <= {{(DW - MW) {hw_part[MW-1]}}, hw_part};
   end
 
   // Apply writes in the acknowledge cycle
