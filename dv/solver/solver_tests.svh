@@ -397,6 +397,65 @@ task automatic run_named(input string test);
       for (int b = 0; b < N_BEAM; b++) check_weights(b);
     end
 
+    // A new result of a beam that becomes ready in each cycle of a weight
+    // read of that beam: every read sees one result whole
+    "hold_sweep": begin
+      int span = N_ELEM + 2;
+      int ready_delay;
+      int tries = 0;
+      bit hit[int];
+      logic [CPLX_W*N_ELEM-1:0] old_words;
+      logic [CPLX_W*N_ELEM-1:0] new_words;
+      make_beam(0, 1, 20.0, 5.0, -1, 0, 1.0);
+      start_beams();
+      wait_results();
+      ready_delay = ready_rise - solve_rise;
+      repeat (span + 4) @(posedge clk);
+      for (int e = 0; e < N_ELEM; e++) new_words[e*CPLX_W+:CPLX_W] = result_w[0][e];
+      for (int target = 0; target <= span; target++) begin
+        for (int attempt = 0; attempt < 3 && !hit.exists(target); attempt++) begin
+          int start;
+          old_words = new_words;
+          job_beam.delete();
+          job_hold_start.delete();
+          job_words.delete();
+          clear_beams();
+          make_beam(0, 1, 25.0, 5.0, -1, 0, 1.0);
+          start = cycle;
+          fork
+            start_beams();
+            begin
+              while (solve_rise <= start) @(posedge clk);
+              while (cycle < solve_rise + ready_delay - target - 1) @(posedge clk);
+              read_queue.push_back(0);
+            end
+          join
+          wait_results();
+          repeat (span + 4) @(posedge clk);
+          tries++;
+          ready_delay = ready_rise - solve_rise;
+          for (int e = 0; e < N_ELEM; e++) new_words[e*CPLX_W+:CPLX_W] = result_w[0][e];
+          for (int j = 0; j < job_words.size(); j++) begin
+            int position = ready_rise - job_hold_start[j];
+            if (job_words[j] !== old_words && job_words[j] !== new_words) begin
+              $error("read of beam 0 held %0d cycles before its result was ready mixes two results",
+                     position);
+              errors++;
+            end
+            if (position >= 0 && position <= span) hit[position] = 1'b1;
+          end
+        end
+      end
+      for (int position = 0; position <= span; position++) begin
+        if (!hit.exists(position)) begin
+          $error("no read held beam 0 %0d cycles before its result was ready", position);
+          errors++;
+        end
+      end
+      $display("[%0d] %0d of %0d hold positions covered in %0d trainings", cycle, hit.size(),
+               span + 1, tries);
+    end
+
     // A control-plane reset drops every running solve, the next results are clean
     "soft_reset": begin
       for (int b = 0; b < N_BEAM; b++) make_beam(b, 1, 20.0, 5.0, -1, 0, 1.0);

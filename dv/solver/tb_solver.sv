@@ -104,14 +104,23 @@ module tb_solver #(
     read_out <= read_stage;
   end
 
-  // Correlator side: channel vector read port, data one cycle after the
-  // address
-  always_ff @(posedge clk) begin
-    if (sol_h_rd_en) begin
-      sol_h_rd_data <= (int'(sol_h_rd_beam) < N_BEAM && int'(sol_h_rd_elem) < N_ELEM) ?
-          h_flat[(sol_h_rd_beam*N_ELEM+sol_h_rd_elem)*CPLX_W+:CPLX_W] : 'x;
-    end
-  end
+  // Weight reads of the generator's stand-in, and the cycles in which beam
+  // 0's triangle is done and its next result is ready to publish
+  int read_queue[$];
+  int read_beam = -1;
+  int read_step = 0;
+  int weights_read = 0;
+  logic read_back = 1'b0;
+  int read_back_beam;
+  int read_back_elem;
+  int read_hold_start;
+  logic [CPLX_W-1:0] job_w[N_ELEM];
+  int job_beam[$];
+  int job_hold_start[$];
+  logic [CPLX_W*N_ELEM-1:0] job_words[$];
+  int solve_rise = -1;
+  int ready_rise = -1;
+  logic ready_last = 1'b0;
 
   // Settings and results of each beam
   int cycle = 0;
@@ -163,42 +172,6 @@ module tb_solver #(
         $display("[%0d] beam %0d reported: fallback %0d weak %0d w_exp %0d", cycle, b,
                  sol_fallback, sol_weak, result_w_exp[b]);
       end
-    end
-  end
-
-  // Generator side: read each reported beam's weights one element a cycle,
-  // holding the beam from the cycle before the first read to the cycle after
-  // the last
-  int read_queue[$];
-  int read_beam = -1;
-  int read_step = 0;
-  int weights_read = 0;
-  logic read_back = 1'b0;
-  int read_back_beam;
-  int read_back_elem;
-
-  always @(posedge clk) begin
-    if (read_back) begin
-      result_w[read_back_beam][read_back_elem] = gen_w_rd_data;
-      if (read_back_elem == N_ELEM - 1) weights_read++;
-    end
-    read_back <= gen_w_rd_en;
-    read_back_beam <= int'(gen_w_rd_beam);
-    read_back_elem <= int'(gen_w_rd_elem);
-    gen_w_rd_en <= 1'b0;
-    if (read_beam < 0 && read_queue.size() > 0) begin
-      read_beam = read_queue.pop_front();
-      read_step = 0;
-    end
-    if (read_beam >= 0) begin
-      gen_hold[read_beam] <= read_step <= N_ELEM + 1;
-      if (read_step >= 1 && read_step <= N_ELEM) begin
-        gen_w_rd_en   <= 1'b1;
-        gen_w_rd_beam <= 2'(read_beam);
-        gen_w_rd_elem <= 5'(read_step - 1);
-      end
-      read_step++;
-      if (read_step > N_ELEM + 2) read_beam = -1;
     end
   end
 
@@ -352,6 +325,60 @@ module tb_solver #(
     if (errors != 0) $error("%0d errors", errors);
     else $display("PASS %s", test);
     $finish;
+  end
+
+
+  // Correlator side: channel vector read port, data one cycle after the
+  // address
+  always_ff @(posedge clk) begin
+    if (sol_h_rd_en) begin
+      sol_h_rd_data <= (int'(sol_h_rd_beam) < N_BEAM && int'(sol_h_rd_elem) < N_ELEM) ?
+          h_flat[(sol_h_rd_beam*N_ELEM+sol_h_rd_elem)*CPLX_W+:CPLX_W] : 'x;
+    end
+  end
+
+  // Generator side: read each reported beam's weights one element a cycle,
+  // holding the beam from the cycle before the first read to the cycle after
+  // the last
+  always @(posedge clk) begin
+    if (read_back) begin
+      result_w[read_back_beam][read_back_elem] = gen_w_rd_data;
+      job_w[read_back_elem] = gen_w_rd_data;
+      if (read_back_elem == N_ELEM - 1) begin
+        logic [CPLX_W*N_ELEM-1:0] words;
+        for (int e = 0; e < N_ELEM; e++) words[e*CPLX_W+:CPLX_W] = job_w[e];
+        job_beam.push_back(read_back_beam);
+        job_hold_start.push_back(read_hold_start);
+        job_words.push_back(words);
+        weights_read++;
+      end
+    end
+    read_back <= gen_w_rd_en;
+    read_back_beam <= int'(gen_w_rd_beam);
+    read_back_elem <= int'(gen_w_rd_elem);
+    gen_w_rd_en <= 1'b0;
+    if (read_beam < 0 && read_queue.size() > 0) begin
+      read_beam = read_queue.pop_front();
+      read_step = 0;
+      read_hold_start = cycle + 1;
+    end
+    if (read_beam >= 0) begin
+      gen_hold[read_beam] <= read_step <= N_ELEM + 1;
+      if (read_step >= 1 && read_step <= N_ELEM) begin
+        gen_w_rd_en   <= 1'b1;
+        gen_w_rd_beam <= 2'(read_beam);
+        gen_w_rd_elem <= 5'(read_step - 1);
+      end
+      read_step++;
+      if (read_step > N_ELEM + 2) read_beam = -1;
+    end
+  end
+
+  // Note when beam 0's triangle is done and its next result is ready
+  always @(posedge clk) begin
+    if (dut.qr_done[0]) solve_rise = cycle;
+    if (dut.u_solve.ready_reg[0] && !ready_last) ready_rise = cycle;
+    ready_last <= dut.u_solve.ready_reg[0];
   end
 
 endmodule
