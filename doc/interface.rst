@@ -1028,6 +1028,14 @@ complex sample. Element ``e`` of beam ``b``'s channel vector is at
 in-phase mantissa in that word and the quadrature mantissa in the next,
 sign-extended from 24 bits. ``TRAIN_STAT.H_EXP`` and ``W_EXP`` hold the
 exponents. These two windows are read only and a write gets ``SLVERR``.
+A channel vector or weight word comes from the correlator or the solver,
+which hold them, and the read waits two cycles for it. Its ``RVALID`` rises
+two cycles later than for the other adaptive loop registers, and the word is
+the one current four cycles before ``RVALID`` rises. Each word belongs to one
+result of the beam, the old or the new one, never a mix of the two. The
+``I`` and ``Q`` words and the elements of a vector are separate reads, so a
+vector that you read while the beam's next result is reported can hold words
+of both results.
 Element ``e`` of snapshot ``n`` of beam ``b`` is at
 0x8000 + 0x2000 b + 0x80 n + 4 e, as a complex sample. Addresses of beams,
 elements or snapshots beyond the build get ``SLVERR``.
@@ -1251,6 +1259,8 @@ Requests that meet
      - cannot meet, a swap needs a ready shadow and a write a free one
    * - AXI read and write of one register in one cycle
      - the read returns the old value
+   * - Channel vector or weight read and a new result of the same beam
+     - the word is that of the old result or of the new one, never a mix
    * - Two timed commands for one target at one timestamp
      - queue order, last NCO load and map win, swap masks ORed
 
@@ -1554,6 +1564,12 @@ scheduler does. When the request is taken, the lane latches:
      - the beam's Lagrange taps for element ``e`` and tap ``j``, Q2.16
    * - slot
      - the request's slot
+
+The taps are the correlator's own copy. It follows each tap that the
+coefficient generator writes one cycle after the write (see Coefficient
+generator, Lagrange taps (bit-exact)), and ``rst_n`` and ``RESET.CTL`` return
+it to the taps of zero delay. A tap that the generator writes in the cycle
+before a window is taken reaches the copy too late for that window.
 
 Settings written later apply to the next window. A request that sets a lag
 loads the tracked lag when it is taken, even if the window is dropped later.
@@ -1881,6 +1897,13 @@ fallback instead, and the coefficient generator then uses the steering vector.
 Up to ``N_BEAM`` beams are solved at once. A beam's result is reported once
 for each training result of that beam.
 
+A finished result is kept apart from the current one until the coefficient
+generator is not reading the beam's weights. The weights, ``W_EXP``, ``WEAK``
+and ``FALLBACK`` of the beam then become current together, and the result is
+reported (``sol_valid``) in the cycle in which they do. A re-steer or a
+register read that meets a new result therefore sees the old result or the
+new one, never a mix.
+
 Arithmetic
 ~~~~~~~~~~
 
@@ -2055,29 +2078,33 @@ the first ``res_valid`` to the last ``sol_valid``.
    * - 4
      - 1
      - 57
-     - 4,342
-     - 4,381
+     - 4,343
+     - 4,382
    * - 16
      - 8
      - 68
-     - 7,246
-     - 7,763
+     - 7,247
+     - 7,764
    * - 23
      - 32
      - 57
      -
-     - 7,557
+     - 7,558
    * - 32
      - 32
      - 68
-     - 9,912
-     - 10,379
+     - 9,913
+     - 10,380
 
 ``E`` is the smallest power of two not below ``N_ELEM (N_ELEM + 1) / 34``, so
 that each engine holds about 17 cells of every beam's triangle, and
 ``P`` is the larger of 57 and ``N_BEAM`` times the cells per engine. The
 solver's share of the 12,800-cycle budget from the last training sample to
 ready weights is 10,500 cycles, which the four measured sizes meet.
+
+The figures count to the report of a result that the generator does not
+hold. A result that finishes while the generator reads the beam's weights is
+reported two cycles after the generator's hold of the beam ends.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -2094,12 +2121,15 @@ Requests that meet
      - dropped, no result is reported for it
    * - results of several beams ready in one cycle
      - reported one per cycle, in an order that is free
+   * - a result finishes while the generator reads the beam's weights
+     - reported whole after the generator's last weight read of the beam
 
 Soft reset
 ~~~~~~~~~~
 
-A control-plane soft reset clears every queued and running solve, and no
-result is reported for them. ``TRAIN_STAT`` and the weights window keep the
+A control-plane soft reset clears every queued and running solve and every
+finished result that waits for the generator, and no result is reported for
+them. ``TRAIN_STAT`` and the weights window keep the
 last reported result. A training result that arrives during the reset is
 dropped.
 

@@ -103,9 +103,9 @@ Units
        transmit gain, calibration
    * - ``lsbf_correlator``, ``lsbf_corr_lane``, ``lsbf_corr_beam``,
        ``lsbf_corr_elem``, ``lsbf_corr_mac``, ``lsbf_corr_snap``,
-       ``lsbf_train_manual``
+       ``lsbf_corr_taps``, ``lsbf_train_manual``
      - training RAM, one lane per beam (beam correlation, channel vector,
-       snapshots, phases), manual window timer
+       snapshots, phases), copy of the Lagrange taps, manual window timer
    * - ``lsbf_solver`` and ``lsbf_solver_*``, ``lsbf_cordic_replay``
      - Givens QR on CORDIC cell engines, triangular solves, normalization,
        weak and fallback tests
@@ -321,7 +321,9 @@ A write takes effect at the end of its ``win_ack`` cycle, and ``BVALID``
 rises in the next cycle. A register read returns the values of the cycle in
 which ``win_req`` rose, and a RAM read the contents at the read, so
 ``RVALID`` rises two cycles after ``win_ack`` or later. A unit with plain
-registers acknowledges in the second cycle of the request.
+registers acknowledges in the second cycle of the request. ``lsbf_regs_adapt``
+acknowledges a channel vector or weight read in the fourth cycle, after it
+has read the word from the correlator or the solver.
 
 .. list-table::
    :header-rows: 1
@@ -383,10 +385,13 @@ when ``CTRL.AUTO`` is set.
    * - ``treq_lag_set``, ``treq_lag``
      - 1, 4
      - load the tracked lag before the window
-   * - ``lag_taps``
-     - 18 per beam, element and tap
-     - Lagrange taps of each beam's current direction, Q2.16, index
-       ``(b*N_ELEM+e)*N_TAP+k``
+   * - ``lag_wr_en``, ``lag_wr_beam``, ``lag_wr_elem``, ``lag_wr_tap``
+     - 1, 2, 5, 3
+     - write of one Lagrange tap to the correlator's copy, one cycle after
+       the generator computed it
+   * - ``lag_wr_data``
+     - 18
+     - the tap, Q2.16
 
 The correlator reports each finished first sequence and each finished
 frame. Per-beam results are held in registers until the lane's next window
@@ -405,9 +410,10 @@ overwrites them.
    * - ``meas_valid``, ``meas_beam``
      - 1, 2
      - one cycle: both sequences of the frame done
-   * - ``h_flat``
-     - 48 per beam and element
-     - channel vector mantissas, ``{Q, I}`` 24 bits each
+   * - ``gen_h_rd_*``, ``reg_h_rd_*``, ``sol_h_rd_*``
+     - 1, 2, 5 in, 48 out
+     - read ports of the channel vector mantissas for the generator, the
+       register window and the solver, ``{Q, I}`` 24 bits each
    * - ``h_exp``
      - 8 per beam
      - shared exponent of ``h``, signed
@@ -442,6 +448,11 @@ overwrites them.
      - 1
      - one cycle per refused window
 
+Each channel vector and weight read port takes ``*_rd_en``, ``*_rd_beam`` and
+``*_rd_elem`` from the reader's registers in cycle ``c`` and returns
+``*_rd_data`` from the holder's register in cycle ``c + 1``, one element a
+cycle with no stall.
+
 The solver reads the snapshot RAM through a read port with priority over the
 register window. Data for a read issued in cycle ``c`` is valid in cycle
 ``c + 2``.
@@ -460,7 +471,8 @@ register window. Data for a read issued in cycle ``c`` is valid in cycle
      - the row, ``{Q, I}`` per element
 
 The solver queues ``res_valid`` events per beam and serves up to four beams
-at once on its engines. For each it reports one result.
+at once on its engines. For each it reports one result, in the cycle the
+result becomes current.
 
 .. list-table::
    :header-rows: 1
@@ -470,13 +482,18 @@ at once on its engines. For each it reports one result.
      - Meaning
    * - ``sol_valid``, ``sol_beam``
      - 1, 2
-     - one cycle: weights of the beam are final
+     - one cycle: the beam's new result is current
    * - ``sol_fallback``, ``sol_weak``
      - 1, 1
      - with ``sol_valid``: use the steering vector; the weak test caused it
-   * - ``w_flat``
-     - 48 per beam and element
-     - weight mantissas ``{Q, I}``, 24 bits each
+   * - ``gen_w_rd_*``, ``reg_w_rd_*``
+     - 1, 2, 5 in, 48 out
+     - read ports of the current weight mantissas for the generator and the
+       register window, ``{Q, I}`` 24 bits each
+   * - ``gen_hold``
+     - 1 per beam, in
+     - high while the generator reads the beam's weights, and no result of
+       the beam is published meanwhile
    * - ``w_exp``
      - 8 per beam
      - shared exponent of ``w``, signed
@@ -627,6 +644,16 @@ Training correlator
   windows".
 - ``treq_ready`` is low only during ``RESET.CTL``. Every request is judged
   in the cycle it is taken, so none waits.
+- The lane keeps the request's ``T0`` as it came and subtracts its lead of
+  10 behind that register, because the request passes the top level's
+  multiplexer and the judgement before it and has no time left for a 64-bit
+  subtract.
+- ``lsbf_corr_taps`` holds the correlator's copy of the Lagrange taps. It
+  writes each tap in the cycle ``lag_wr_en`` carries it, and ``rst_n`` and
+  ``ctl_rst`` load the taps of zero delay. A lane latches its beam's taps
+  when its window opens.
+- The channel vectors stay in the lanes. Each read port selects one element
+  of one beam into its own data register.
 - The lane needs the NCO phases, ``nco_phase`` (32 bits per beam, the phase
   of the sample presented in this cycle, as ``lsbf_nco`` gives it on
   ``phase_now``) to form ``theta_ref``.
@@ -672,11 +699,22 @@ Weight solver
   units, as the interface specification defines them, with no exponent.
 - A ``res_valid`` for a beam whose previous result is still being solved
   is ignored, and the solver's checker flags it.
-- ``w_flat`` and ``w_exp`` of a beam take their new values at the clock edge
-  that raises ``sol_valid``, so they are final while ``sol_valid`` is high,
-  and they are zero on a fallback.
-- The solver samples ``cfg_load`` and ``cfg_q_thresh`` in the cycle of the
-  beam's ``res_valid``.
+- The current weights and ``w_exp`` of a beam take their new values at the
+  clock edge that raises ``sol_valid``, so they are current while
+  ``sol_valid`` is high, and they are zero on a fallback.
+- ``res_valid``, ``res_beam`` and the reported beam's ``snap_energy`` are
+  registered on entry. The solver samples ``cfg_load``, ``cfg_q_thresh``,
+  ``h_exp`` and ``e_ref`` in the cycle after the beam's ``res_valid``.
+- On taking a result the solver copies the beam's channel vector through
+  ``sol_h_rd_*``, one element a cycle and one beam after the other. The copy
+  of four beams at 32 elements ends long before the first triangle, and the
+  checker asserts that no solve starts on a beam whose copy is running.
+- A finished beam's working vector is its back buffer. It is not written
+  again until the beam's busy bit clears, and only the publication clears
+  it. ``gen_hold`` is registered on entry, and the lowest finished beam whose
+  registered hold is low is published: its weights are copied into the
+  current weights, and ``sol_valid`` rises in the next cycle. The entry
+  register and the publication each add a cycle to the path of a result.
 - The snapshot read port is used one row at a time, at most one request in
   a cycle, and the solver never holds it for consecutive cycles of one beam.
 
