@@ -243,8 +243,20 @@ module lsbf_top #(
   wire [`LSBF_PHI_W*N_BEAM-1:0] phi_meas1;
   wire [`LSBF_PHI_W*N_BEAM-1:0] phi_meas2;
   wire [`LSBF_PHASE_W*N_BEAM-1:0] theta_ref;
-  wire [`LSBF_MANT_CPLX_W*N_BEAM*N_ELEM-1:0] h_flat;
-  wire [`LSBF_MANT_CPLX_W*N_BEAM*N_ELEM-1:0] w_flat;
+  wire [`LSBF_MANT_CPLX_W-1:0] gen_h_rd_data;
+  wire [`LSBF_MANT_CPLX_W-1:0] gen_w_rd_data;
+  wire reg_h_rd_en;
+  wire [1:0] reg_h_rd_beam;
+  wire [4:0] reg_h_rd_elem;
+  wire [`LSBF_MANT_CPLX_W-1:0] reg_h_rd_data;
+  wire reg_w_rd_en;
+  wire [1:0] reg_w_rd_beam;
+  wire [4:0] reg_w_rd_elem;
+  wire [`LSBF_MANT_CPLX_W-1:0] reg_w_rd_data;
+  wire sol_h_rd_en;
+  wire [1:0] sol_h_rd_beam;
+  wire [4:0] sol_h_rd_elem;
+  wire [`LSBF_MANT_CPLX_W-1:0] sol_h_rd_data;
   wire sol_valid;
   wire [1:0] sol_beam;
   wire sol_fallback;
@@ -644,8 +656,14 @@ module lsbf_top #(
       .phi_meas1        (phi_meas1),
       .phi_meas2        (phi_meas2),
       .theta_ref        (theta_ref),
-      .h_flat           (h_flat),
-      .w_flat           (w_flat),
+      .reg_h_rd_en      (reg_h_rd_en),
+      .reg_h_rd_beam    (reg_h_rd_beam),
+      .reg_h_rd_elem    (reg_h_rd_elem),
+      .reg_h_rd_data    (reg_h_rd_data),
+      .reg_w_rd_en      (reg_w_rd_en),
+      .reg_w_rd_beam    (reg_w_rd_beam),
+      .reg_w_rd_elem    (reg_w_rd_elem),
+      .reg_w_rd_data    (reg_w_rd_data),
       .sol_valid        (sol_valid),
       .sol_beam         (sol_beam),
       .sol_fallback     (sol_fallback),
@@ -929,7 +947,11 @@ module lsbf_top #(
       .treq_slot        (treq_slot),
       .treq_lag_set     (treq_lag_set),
       .treq_lag         (treq_lag),
-      .lag_taps         (lag_taps),
+      .lag_wr_en        (lag_wr_en),
+      .lag_wr_beam      (lag_wr_beam),
+      .lag_wr_elem      (lag_wr_elem),
+      .lag_wr_tap       (lag_wr_tap),
+      .lag_wr_data      (lag_wr_data),
       .cfg_train_len    (cfg_train_len),
       .cfg_train_stride (cfg_train_stride),
       .cfg_train_lag    (cfg_train_lag),
@@ -969,7 +991,18 @@ module lsbf_top #(
       .res_beam         (res_beam),
       .meas_valid       (meas_valid),
       .meas_beam        (meas_beam),
-      .h_flat           (h_flat),
+      .gen_h_rd_en      (gen_h_rd_en),
+      .gen_h_rd_beam    (gen_h_rd_beam),
+      .gen_h_rd_elem    (gen_h_rd_elem),
+      .gen_h_rd_data    (gen_h_rd_data),
+      .reg_h_rd_en      (reg_h_rd_en),
+      .reg_h_rd_beam    (reg_h_rd_beam),
+      .reg_h_rd_elem    (reg_h_rd_elem),
+      .reg_h_rd_data    (reg_h_rd_data),
+      .sol_h_rd_en      (sol_h_rd_en),
+      .sol_h_rd_beam    (sol_h_rd_beam),
+      .sol_h_rd_elem    (sol_h_rd_elem),
+      .sol_h_rd_data    (sol_h_rd_data),
       .h_exp            (h_exp),
       .e_ref            (e_ref),
       .snap_energy      (snap_energy),
@@ -1252,29 +1285,40 @@ module lsbf_top #(
       .N_ELEM(N_ELEM),
       .N_BEAM(N_BEAM)
   ) u_solver (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ctl_rst     (ctl_rst),
-      .cfg_load    (cfg_load),
-      .cfg_q_thresh(cfg_q_thresh),
-      .res_valid   (res_valid),
-      .res_beam    (res_beam),
-      .h_flat      (h_flat),
-      .h_exp       (h_exp),
-      .e_ref       (e_ref),
-      .snap_energy (snap_energy),
-      .snap_rd_en  (snap_rd_en),
-      .snap_rd_beam(snap_rd_beam),
-      .snap_rd_row (snap_rd_row),
-      .snap_rd_data(snap_rd_data),
-      .sol_valid   (sol_valid),
-      .sol_beam    (sol_beam),
-      .sol_fallback(sol_fallback),
-      .sol_weak    (sol_weak),
-      .w_flat      (w_flat),
-      .w_exp       (w_exp),
-      .ev_weak     (ev_weak),
-      .ev_fallback (ev_fallback)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctl_rst      (ctl_rst),
+      .cfg_load     (cfg_load),
+      .cfg_q_thresh (cfg_q_thresh),
+      .res_valid    (res_valid),
+      .res_beam     (res_beam),
+      .sol_h_rd_en  (sol_h_rd_en),
+      .sol_h_rd_beam(sol_h_rd_beam),
+      .sol_h_rd_elem(sol_h_rd_elem),
+      .sol_h_rd_data(sol_h_rd_data),
+      .h_exp        (h_exp),
+      .e_ref        (e_ref),
+      .snap_energy  (snap_energy),
+      .snap_rd_en   (snap_rd_en),
+      .snap_rd_beam (snap_rd_beam),
+      .snap_rd_row  (snap_rd_row),
+      .snap_rd_data (snap_rd_data),
+      .gen_hold     (gen_hold),
+      .gen_w_rd_en  (gen_w_rd_en),
+      .gen_w_rd_beam(gen_w_rd_beam),
+      .gen_w_rd_elem(gen_w_rd_elem),
+      .gen_w_rd_data(gen_w_rd_data),
+      .reg_w_rd_en  (reg_w_rd_en),
+      .reg_w_rd_beam(reg_w_rd_beam),
+      .reg_w_rd_elem(reg_w_rd_elem),
+      .reg_w_rd_data(reg_w_rd_data),
+      .sol_valid    (sol_valid),
+      .sol_beam     (sol_beam),
+      .sol_fallback (sol_fallback),
+      .sol_weak     (sol_weak),
+      .w_exp        (w_exp),
+      .ev_weak      (ev_weak),
+      .ev_fallback  (ev_fallback)
   );
 
 endmodule
