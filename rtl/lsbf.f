@@ -47,7 +47,6 @@ rtl/lsbf_coef_gen_txg.v
 rtl/lsbf_coef_gen_scale.v
 rtl/lsbf_coef_gen_req.v
 rtl/lsbf_coef_gen_chan.v
-rtl/lsbf_coef_gen_lag.v
 rtl/lsbf_coef_gen.v
 rtl/lsbf_geo_mul.v
 rtl/lsbf_geo_mul_share.v

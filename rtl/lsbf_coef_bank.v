@@ -25,12 +25,11 @@ module lsbf_coef_bank #(
     input  wire [                          `LSBF_TXG_W-1:0] shift_wr_txg_data,
     input  wire                                             gen_wr_en,
     input  wire [                                      1:0] gen_wr_beam,
+    input  wire                                             gen_wr_bank,
+    input  wire [                        `LSBF_FIELD_W-1:0] gen_wr_field,
     input  wire [                                      4:0] gen_wr_elem,
     input  wire [                                      2:0] gen_wr_tap,
     input  wire [                    `LSBF_COEF_CPLX_W-1:0] gen_wr_data,
-    input  wire                                             gen_shift_wr_en,
-    input  wire [                        `LSBF_SHIFT_W-1:0] gen_shift_data,
-    input  wire [                          `LSBF_TXG_W-1:0] gen_txg_data,
     input  wire                                             rd_en,
     input  wire                                             rd_bank,
     input  wire [                                      1:0] rd_beam,
@@ -79,16 +78,10 @@ module lsbf_coef_bank #(
   genvar group;
   genvar bit_index;
 
-  // Find the generator's shadow bank
-  reg     gen_bank;
-  integer gen_index;
-
-  always @* begin
-    gen_bank = 1'b0;
-    for (gen_index = 0; gen_index < N_BEAM; gen_index = gen_index + 1) begin
-      if (gen_wr_beam == gen_index[1:0]) gen_bank = ~master_sel[gen_index];
-    end
-  end
+  // Decode the generator's field
+  wire gen_coef = gen_wr_en && gen_wr_field == `LSBF_FIELD_COEF;
+  wire gen_shift = gen_wr_en && gen_wr_field == `LSBF_FIELD_SHIFT;
+  wire gen_gain = gen_wr_en && gen_wr_field == `LSBF_FIELD_TXG;
 
   // Store the halfwords, index ((n*N_BEAM+b)*N_SLOT+e*N_TAP+k)*2+q
   wire [COEF_W*N_WORD-1:0] store;
@@ -103,7 +96,7 @@ module lsbf_coef_bank #(
 
       wire hit = wr_en && wr_bank == BANK[0] && wr_beam == BEAM[1:0] && wr_elem == ELEM[4:0] &&
           wr_tap == TAP[2:0] && wr_q == PART[0];
-      wire gen_hit = gen_wr_en && gen_bank == BANK[0] && gen_wr_beam == BEAM[1:0] &&
+      wire gen_hit = gen_coef && gen_wr_bank == BANK[0] && gen_wr_beam == BEAM[1:0] &&
           gen_wr_elem == ELEM[4:0] && gen_wr_tap == TAP[2:0];
       reg [COEF_W-1:0] word_reg;
 
@@ -132,27 +125,29 @@ module lsbf_coef_bank #(
         localparam BEAM = beam;
 
         wire reg_hit = shift_wr_bank == BANK[0] && shift_wr_beam == BEAM[1:0];
-        wire gen_hit = gen_shift_wr_en && gen_bank == BANK[0] && gen_wr_beam == BEAM[1:0];
+        wire gen_here = gen_wr_bank == BANK[0] && gen_wr_beam == BEAM[1:0];
+        wire gen_shift_hit = gen_shift && gen_here;
+        wire gen_gain_hit = gen_gain && gen_here;
         reg [SHIFT_W-1:0] shift_reg;
         reg [TXG_SHIFT_W-1:0] tx_shift_reg;
         reg [TXG_W-TXG_SHIFT_W-1:0] tx_mant_reg;
 
         always @(posedge clk) begin
           if (!rst_n) shift_reg <= {SHIFT_W{1'b0}};
-          else if (gen_hit) shift_reg <= gen_shift_data;
+          else if (gen_shift_hit) shift_reg <= gen_wr_data[SHIFT_W-1:0];
           else if (reg_hit && shift_wr_en) shift_reg <= shift_wr_data;
         end
 
         always @(posedge clk) begin
           if (!rst_n) tx_shift_reg <= `LSBF_TXG_SHIFT_RESET;
-          else if (gen_hit) tx_shift_reg <= gen_txg_data[TXG_SHIFT_W-1:0];
+          else if (gen_gain_hit) tx_shift_reg <= gen_wr_data[TXG_SHIFT_W-1:0];
           else if (reg_hit && shift_wr_tx_strb[0])
             tx_shift_reg <= shift_wr_txg_data[TXG_SHIFT_W-1:0];
         end
 
         always @(posedge clk) begin
           if (!rst_n) tx_mant_reg <= `LSBF_TXG_MANT_RESET;
-          else if (gen_hit) tx_mant_reg <= gen_txg_data[TXG_W-1:TXG_SHIFT_W];
+          else if (gen_gain_hit) tx_mant_reg <= gen_wr_data[TXG_W-1:TXG_SHIFT_W];
           else if (reg_hit && shift_wr_tx_strb[1])
             tx_mant_reg <= shift_wr_txg_data[TXG_W-1:TXG_SHIFT_W];
         end

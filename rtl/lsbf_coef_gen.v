@@ -7,39 +7,50 @@ module lsbf_coef_gen #(
     parameter N_BEAM = 4,
     parameter N_TAP  = 3
 ) (
-    input  wire                                        clk,
-    input  wire                                        rst_n,
-    input  wire                                        ctl_rst,
-    input  wire                                        sol_valid,
-    input  wire [                                 1:0] sol_beam,
-    input  wire                                        sol_fallback,
-    input  wire [ `LSBF_MANT_CPLX_W*N_BEAM*N_ELEM-1:0] w_flat,
-    input  wire [ `LSBF_MANT_CPLX_W*N_BEAM*N_ELEM-1:0] h_flat,
-    input  wire [            `LSBF_PHASE_W*N_BEAM-1:0] theta_ref,
-    input  wire [              `LSBF_PHI_W*N_BEAM-1:0] phi_meas1,
-    input  wire [              `LSBF_DIR_W*N_BEAM-1:0] dir_u,
-    input  wire [              `LSBF_DIR_W*N_BEAM-1:0] dir_v,
-    input  wire [          `LSBF_CARRIER_W*N_BEAM-1:0] carrier,
-    input  wire [                          N_BEAM-1:0] steer,
-    input  wire [              `LSBF_POS_W*N_ELEM-1:0] pos_x,
-    input  wire [              `LSBF_POS_W*N_ELEM-1:0] pos_y,
-    input  wire [                  `LSBF_FS_REF_W-1:0] fs_ref,
-    input  wire [                `LSBF_TX_LEVEL_W-1:0] tx_level,
-    input  wire [                          N_BEAM-1:0] resteer_req,
-    input  wire [           `LSBF_SHADOW_W*N_BEAM-1:0] shadow_state,
-    output wire                                        gen_wr_en,
-    output wire [                                 1:0] gen_wr_beam,
-    output wire [                                 4:0] gen_wr_elem,
-    output wire [                                 2:0] gen_wr_tap,
-    output wire [               `LSBF_COEF_CPLX_W-1:0] gen_wr_data,
-    output wire                                        gen_shift_wr_en,
-    output wire [                   `LSBF_SHIFT_W-1:0] gen_shift_data,
-    output wire [                     `LSBF_TXG_W-1:0] gen_txg_data,
-    output wire [                          N_BEAM-1:0] gen_ready,
-    output wire [                          N_BEAM-1:0] gen_busy,
-    output wire [                          N_BEAM-1:0] gen_claim,
-    output wire                                        ev_weights_ready,
-    output wire [`LSBF_LTAP_W*N_BEAM*N_ELEM*N_TAP-1:0] lag_taps
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              ctl_rst,
+    input  wire                              sol_valid,
+    input  wire [                       1:0] sol_beam,
+    input  wire                              sol_fallback,
+    output wire                              gen_h_rd_en,
+    output wire [                       1:0] gen_h_rd_beam,
+    output wire [                       4:0] gen_h_rd_elem,
+    input  wire [     `LSBF_MANT_CPLX_W-1:0] gen_h_rd_data,
+    output wire                              gen_w_rd_en,
+    output wire [                       1:0] gen_w_rd_beam,
+    output wire [                       4:0] gen_w_rd_elem,
+    input  wire [     `LSBF_MANT_CPLX_W-1:0] gen_w_rd_data,
+    output wire [                N_BEAM-1:0] gen_hold,
+    input  wire [  `LSBF_PHASE_W*N_BEAM-1:0] theta_ref,
+    input  wire [    `LSBF_PHI_W*N_BEAM-1:0] phi_meas1,
+    input  wire [    `LSBF_DIR_W*N_BEAM-1:0] dir_u,
+    input  wire [    `LSBF_DIR_W*N_BEAM-1:0] dir_v,
+    input  wire [`LSBF_CARRIER_W*N_BEAM-1:0] carrier,
+    input  wire [                N_BEAM-1:0] steer,
+    input  wire [    `LSBF_POS_W*N_ELEM-1:0] pos_x,
+    input  wire [    `LSBF_POS_W*N_ELEM-1:0] pos_y,
+    input  wire [        `LSBF_FS_REF_W-1:0] fs_ref,
+    input  wire [      `LSBF_TX_LEVEL_W-1:0] tx_level,
+    input  wire [                N_BEAM-1:0] resteer_req,
+    input  wire [ `LSBF_SHADOW_W*N_BEAM-1:0] shadow_state,
+    input  wire [                N_BEAM-1:0] master_sel,
+    output wire                              gen_wr_en,
+    output wire [                       1:0] gen_wr_beam,
+    output wire                              gen_wr_bank,
+    output wire [         `LSBF_FIELD_W-1:0] gen_wr_field,
+    output wire [                       4:0] gen_wr_elem,
+    output wire [                       2:0] gen_wr_tap,
+    output wire [     `LSBF_COEF_CPLX_W-1:0] gen_wr_data,
+    output wire [                N_BEAM-1:0] gen_ready,
+    output wire [                N_BEAM-1:0] gen_busy,
+    output wire [                N_BEAM-1:0] gen_claim,
+    output wire                              ev_weights_ready,
+    output wire                              lag_wr_en,
+    output wire [                       1:0] lag_wr_beam,
+    output wire [                       4:0] lag_wr_elem,
+    output wire [                       2:0] lag_wr_tap,
+    output wire [          `LSBF_LTAP_W-1:0] lag_wr_data
 );
 
   localparam MANT_W = `LSBF_MANT_W;
@@ -55,6 +66,8 @@ module lsbf_coef_gen #(
   localparam SHIFT_W = `LSBF_SHIFT_W;
   localparam TXG_W = `LSBF_TXG_W;
   localparam SHADOW_W = `LSBF_SHADOW_W;
+  localparam COEF_CPLX_W = `LSBF_COEF_CPLX_W;
+  localparam FIELD_W = `LSBF_FIELD_W;
 
   // Datapath widths
   localparam GUARD = 4;
@@ -76,6 +89,11 @@ module lsbf_coef_gen #(
   localparam ST_DC = ST_COEF + 1;
   localparam ST_SQ = ST_DC + 2;
   localparam ST_END = ST_SQ;
+
+  // Read the weight two stages ahead of its use, so it arrives in a register
+  // of its own, and the channel one stage ahead, straight into the multipliers
+  localparam ST_W_RD = ST_GEOM - 2;
+  localparam ST_H_RD = ST_ROT - 1;
 
   // Unit steering weight
   localparam integer STEER_MANT = 8388608;
@@ -100,7 +118,7 @@ module lsbf_coef_gen #(
   localparam [STATE_W-1:0] S_ISSUE3 = 4'd9;
   localparam [STATE_W-1:0] S_WAIT3 = 4'd10;
   localparam [STATE_W-1:0] S_TXG = 4'd11;
-  localparam [STATE_W-1:0] S_SHIFT = 4'd12;
+  localparam [STATE_W-1:0] S_GAIN = 4'd12;
   localparam [STATE_W-1:0] S_READY = 4'd13;
 
   localparam [1:0] PASS_SUM = 2'd1;
@@ -152,7 +170,6 @@ module lsbf_coef_gen #(
   wire [DIR_W-1:0] start_held_v;
   wire [CARRIER_W-1:0] start_held_carrier;
   wire [ANGLE_W-1:0] start_held_rot;
-  wire [MANT_CPLX_W*N_ELEM-1:0] run_weights;
   wire [ANGLE_W-1:0] run_theta;
   wire [PHI_W-1:0] run_phi;
 
@@ -177,7 +194,6 @@ module lsbf_coef_gen #(
   wire finish = state_reg == S_READY && !flush;
 
   lsbf_coef_gen_req #(
-      .N_ELEM(N_ELEM),
       .N_BEAM(N_BEAM)
   ) u_req (
       .clk               (clk),
@@ -186,7 +202,6 @@ module lsbf_coef_gen #(
       .sol_valid         (sol_valid),
       .sol_beam          (sol_beam),
       .sol_fallback      (sol_fallback),
-      .w_flat            (w_flat),
       .theta_ref         (theta_ref),
       .phi_meas1         (phi_meas1),
       .dir_u             (dir_u),
@@ -210,7 +225,6 @@ module lsbf_coef_gen #(
       .start_held_carrier(start_held_carrier),
       .start_held_rot    (start_held_rot),
       .claim             (gen_claim),
-      .run_weights       (run_weights),
       .run_theta         (run_theta),
       .run_phi           (run_phi)
   );
@@ -251,10 +265,8 @@ module lsbf_coef_gen #(
 
   // Read an item's fields at a stage
   wire [4:0] elem_at_issue = meta_pipe[0][M_ELEM+:5];
-  wire [4:0] elem_at_geom = meta_pipe[ST_GEOM][M_ELEM+:5];
   wire [2:0] tap_at_geom = meta_pipe[ST_GEOM][M_TAP+:3];
   wire [1:0] pass_at_geom = meta_pipe[ST_GEOM][M_PASS+:2];
-  wire [4:0] elem_at_rot = meta_pipe[ST_ROT][M_ELEM+:5];
   wire sum_at_rot = valid_pipe[ST_ROT] && meta_pipe[ST_ROT][M_PASS+:2] == PASS_SUM;
   wire sum_at_mul = valid_pipe[ST_MUL] && meta_pipe[ST_MUL][M_PASS+:2] == PASS_SUM;
   wire sum_last_at_mul = sum_at_mul && meta_pipe[ST_MUL][M_LAST];
@@ -267,31 +279,18 @@ module lsbf_coef_gen #(
   wire elem_done_at_sq = write_at_sq && meta_pipe[ST_SQ][M_TAP_LAST];
   wire write_last_at_sq = write_at_sq && meta_pipe[ST_SQ][M_LAST];
 
-  // Pad the element fields to 32 entries and four beams for indexing
+  // Pad the element positions to 32 entries for indexing
   wire [POS_W-1:0] pos_x_all[0:31];
   wire [POS_W-1:0] pos_y_all[0:31];
-  wire [MANT_CPLX_W-1:0] weight_all[0:31];
-  wire [MANT_CPLX_W-1:0] channel_all[0:127];
 
   generate
-    for (entry = 0; entry < 128; entry = entry + 1) begin : g_pad_elem
-      localparam ELEM = entry % 32;
-      localparam BEAM = entry / 32;
-
-      if (BEAM < N_BEAM && ELEM < N_ELEM) begin : g_channel
-        assign channel_all[entry] = h_flat[(BEAM*N_ELEM+ELEM)*MANT_CPLX_W+:MANT_CPLX_W];
-      end else begin : g_no_channel
-        assign channel_all[entry] = {MANT_CPLX_W{1'b0}};
-      end
-
-      if (BEAM == 0 && ELEM < N_ELEM) begin : g_elem
-        assign pos_x_all[ELEM]  = pos_x[ELEM*POS_W+:POS_W];
-        assign pos_y_all[ELEM]  = pos_y[ELEM*POS_W+:POS_W];
-        assign weight_all[ELEM] = run_weights[ELEM*MANT_CPLX_W+:MANT_CPLX_W];
-      end else if (BEAM == 0) begin : g_no_elem
-        assign pos_x_all[ELEM]  = {POS_W{1'b0}};
-        assign pos_y_all[ELEM]  = {POS_W{1'b0}};
-        assign weight_all[ELEM] = {MANT_CPLX_W{1'b0}};
+    for (entry = 0; entry < 32; entry = entry + 1) begin : g_pad_elem
+      if (entry < N_ELEM) begin : g_elem
+        assign pos_x_all[entry] = pos_x[entry*POS_W+:POS_W];
+        assign pos_y_all[entry] = pos_y[entry*POS_W+:POS_W];
+      end else begin : g_no_elem
+        assign pos_x_all[entry] = {POS_W{1'b0}};
+        assign pos_y_all[entry] = {POS_W{1'b0}};
       end
     end
   endgenerate
@@ -381,10 +380,80 @@ module lsbf_coef_gen #(
       .out_data(tap_at_coef_value)
   );
 
-  // Select the weight and channel of an element in the running beam
-  wire [MANT_CPLX_W-1:0] weight_at_geom = weight_all[elem_at_geom];
-  wire [MANT_CPLX_W-1:0] weight_at_rot = weight_all[elem_at_rot];
-  wire [MANT_CPLX_W-1:0] channel_at_rot = channel_all[{run_beam_reg, elem_at_rot}];
+  // Read the running beam's weights and channel vector, one element a cycle
+  reg w_rd_en_reg;
+  reg [4:0] w_rd_elem_reg;
+  reg w_rd_last_reg;
+  reg hold_drop_reg;
+  reg h_rd_en_reg;
+  reg [4:0] h_rd_elem_reg;
+  reg [1:0] rd_beam_reg;
+  reg [MANT_CPLX_W-1:0] weight_at_geom_reg;
+  wire [MANT_CPLX_W-1:0] weight_at_rot;
+  wire w_rd_next = valid_pipe[ST_W_RD-1] && !run_steer_reg && !flush;
+  wire w_rd_last_next = w_rd_next && meta_pipe[ST_W_RD-1][M_PASS+:2] == PASS_WRITE &&
+      meta_pipe[ST_W_RD-1][M_LAST];
+  wire h_rd_next = valid_pipe[ST_H_RD-1] && meta_pipe[ST_H_RD-1][M_PASS+:2] == PASS_SUM && !flush;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_rd_en_reg   <= 1'b0;
+      w_rd_last_reg <= 1'b0;
+      hold_drop_reg <= 1'b0;
+      h_rd_en_reg   <= 1'b0;
+    end else begin
+      w_rd_en_reg   <= w_rd_next;
+      w_rd_last_reg <= w_rd_last_next;
+      hold_drop_reg <= w_rd_last_reg;
+      h_rd_en_reg   <= h_rd_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_beam_reg <= run_beam_reg;
+    w_rd_elem_reg <= meta_pipe[ST_W_RD-1][M_ELEM+:5];
+    h_rd_elem_reg <= meta_pipe[ST_H_RD-1][M_ELEM+:5];
+    weight_at_geom_reg <= gen_w_rd_data;
+  end
+
+  lsbf_delay #(
+      .WIDTH(MANT_CPLX_W),
+      .DEPTH(ST_ROT - ST_GEOM),
+      .RESET(0)
+  ) u_weight_align (
+      .clk     (clk),
+      .rst_n   (1'b1),
+      .in_data (weight_at_geom_reg),
+      .out_data(weight_at_rot)
+  );
+
+  wire [MANT_CPLX_W-1:0] weight_at_geom = weight_at_geom_reg;
+  wire [MANT_CPLX_W-1:0] channel_at_rot = gen_h_rd_data;
+
+  // Hold the solver's publication during the weight reads
+  // A read can still be on the port in a flush cycle, so the hold is released
+  // one cycle after the flush, as after the last read.
+  reg [N_BEAM-1:0] hold_reg;
+  reg flush_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) flush_reg <= 1'b0;
+    else flush_reg <= flush;
+  end
+
+  generate
+    for (b = 0; b < N_BEAM; b = b + 1) begin : g_hold
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          hold_reg[b] <= 1'b0;
+        end else if (start && !start_steer && start_beam == b) begin
+          hold_reg[b] <= 1'b1;
+        end else if (hold_drop_reg || flush_reg) begin
+          hold_reg[b] <= 1'b0;
+        end
+      end
+    end
+  endgenerate
 
   // Form the rotation angle and the CORDIC operand
   wire pass_sum_geom = pass_at_geom == PASS_SUM;
@@ -513,7 +582,6 @@ module lsbf_coef_gen #(
 
   // Receive shift, 15 - norm + gain exponent, within 0 to 31
   reg [SHIFT_W-1:0] rx_shift_reg;
-  reg [TXG_W-1:0] txg_reg;
   wire signed [8:0] rx_shift_raw = 9'sd15 - norm + $signed(gain_exp);
 
   always @(posedge clk) begin
@@ -522,7 +590,6 @@ module lsbf_coef_gen #(
       else if (rx_shift_raw > 9'sd31) rx_shift_reg <= 5'd31;
       else rx_shift_reg <= rx_shift_raw[SHIFT_W-1:0];
     end
-    if (txg_valid) txg_reg <= txg_value;
   end
 
   // Step the engine
@@ -540,8 +607,8 @@ module lsbf_coef_gen #(
       S_GAP: if (step_reg == 6'd1) state_next = S_ISSUE3;
       S_ISSUE3: if (issue_pass_last) state_next = S_WAIT3;
       S_WAIT3: if (write_last_at_sq) state_next = S_TXG;
-      S_TXG: if (txg_valid) state_next = S_SHIFT;
-      S_SHIFT: state_next = S_READY;
+      S_TXG: if (txg_valid) state_next = S_GAIN;
+      S_GAIN: state_next = S_READY;
       default: state_next = S_IDLE;
     endcase
     if (abort) state_next = S_IDLE;
@@ -604,32 +671,84 @@ module lsbf_coef_gen #(
     end
   end
 
-  // Lagrange taps of every beam, zero delay until the first run
-  lsbf_coef_gen_lag #(
-      .N_ELEM(N_ELEM),
-      .N_BEAM(N_BEAM),
-      .N_TAP (N_TAP)
-  ) u_lag (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .ctl_rst (ctl_rst),
-      .write   (write_at_coef),
-      .beam    (run_beam_reg),
-      .elem    (elem_at_coef),
-      .tap     (tap_at_coef),
-      .value   (tap_at_coef_value),
-      .lag_taps(lag_taps)
-  );
+  // Register the bank write port: coefficients, then shift, then gain
+  // The gain is sent as the transmit gain unit computes it, so it is on the
+  // port in the cycle before the ready mark.
+  wire shift_write = state_reg == S_TXG && step_reg == 6'd0 && !flush;
+  wire gain_write = state_reg == S_TXG && txg_valid && !flush;
+  reg wr_en_reg;
+  reg [1:0] wr_beam_reg;
+  reg wr_bank_reg;
+  reg [FIELD_W-1:0] wr_field_reg;
+  reg [4:0] wr_elem_reg;
+  reg [2:0] wr_tap_reg;
+  reg [COEF_CPLX_W-1:0] wr_data_reg;
+  reg shadow_bank;
+  integer beam_index;
+
+  // Find the running beam's shadow bank
+  always @(*) begin
+    shadow_bank = 1'b0;
+    for (beam_index = 0; beam_index < N_BEAM; beam_index = beam_index + 1) begin
+      if (run_beam_reg == beam_index[1:0]) shadow_bank = ~master_sel[beam_index];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) wr_en_reg <= 1'b0;
+    else wr_en_reg <= write_at_coef || shift_write || gain_write;
+  end
+
+  always @(posedge clk) begin
+    wr_beam_reg <= run_beam_reg;
+    wr_bank_reg <= shadow_bank;
+    wr_elem_reg <= elem_at_coef;
+    wr_tap_reg  <= tap_at_coef;
+    if (shift_write) begin
+      wr_field_reg <= `LSBF_FIELD_SHIFT;
+      wr_data_reg  <= {{(COEF_CPLX_W - SHIFT_W) {1'b0}}, rx_shift_reg};
+    end else if (gain_write) begin
+      wr_field_reg <= `LSBF_FIELD_TXG;
+      wr_data_reg  <= {{(COEF_CPLX_W - TXG_W) {1'b0}}, txg_value};
+    end else begin
+      wr_field_reg <= `LSBF_FIELD_COEF;
+      wr_data_reg  <= {coef_im, coef_re};
+    end
+  end
+
+  // Send each Lagrange tap to the correlator's copy as it is written
+  reg lag_wr_en_reg;
+  reg [LTAP_W-1:0] lag_wr_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) lag_wr_en_reg <= 1'b0;
+    else lag_wr_en_reg <= write_at_coef;
+  end
+
+  always @(posedge clk) begin
+    lag_wr_data_reg <= tap_at_coef_value;
+  end
 
   // Outputs
-  assign gen_wr_en = write_at_coef;
-  assign gen_wr_beam = run_beam_reg;
-  assign gen_wr_elem = elem_at_coef;
-  assign gen_wr_tap = tap_at_coef;
-  assign gen_wr_data = {coef_im, coef_re};
-  assign gen_shift_wr_en = state_reg == S_SHIFT && !flush;
-  assign gen_shift_data = rx_shift_reg;
-  assign gen_txg_data = txg_reg;
+  assign gen_wr_en = wr_en_reg;
+  assign gen_wr_beam = wr_beam_reg;
+  assign gen_wr_bank = wr_bank_reg;
+  assign gen_wr_field = wr_field_reg;
+  assign gen_wr_elem = wr_elem_reg;
+  assign gen_wr_tap = wr_tap_reg;
+  assign gen_wr_data = wr_data_reg;
+  assign lag_wr_en = lag_wr_en_reg;
+  assign lag_wr_beam = wr_beam_reg;
+  assign lag_wr_elem = wr_elem_reg;
+  assign lag_wr_tap = wr_tap_reg;
+  assign lag_wr_data = lag_wr_data_reg;
+  assign gen_h_rd_en = h_rd_en_reg;
+  assign gen_h_rd_beam = rd_beam_reg;
+  assign gen_h_rd_elem = h_rd_elem_reg;
+  assign gen_w_rd_en = w_rd_en_reg;
+  assign gen_w_rd_beam = rd_beam_reg;
+  assign gen_w_rd_elem = w_rd_elem_reg;
+  assign gen_hold = hold_reg;
   assign gen_ready = finish ? run_onehot : {N_BEAM{1'b0}};
   assign gen_busy = run_onehot;
   assign ev_weights_ready = finish;

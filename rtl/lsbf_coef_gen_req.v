@@ -3,45 +3,41 @@
 `include "lsbf_defs.vh"
 
 module lsbf_coef_gen_req #(
-    parameter N_ELEM = 16,
     parameter N_BEAM = 4
 ) (
-    input  wire                                       clk,
-    input  wire                                       rst_n,
-    input  wire                                       ctl_rst,
-    input  wire                                       sol_valid,
-    input  wire [                                1:0] sol_beam,
-    input  wire                                       sol_fallback,
-    input  wire [`LSBF_MANT_CPLX_W*N_BEAM*N_ELEM-1:0] w_flat,
-    input  wire [           `LSBF_PHASE_W*N_BEAM-1:0] theta_ref,
-    input  wire [             `LSBF_PHI_W*N_BEAM-1:0] phi_meas1,
-    input  wire [             `LSBF_DIR_W*N_BEAM-1:0] dir_u,
-    input  wire [             `LSBF_DIR_W*N_BEAM-1:0] dir_v,
-    input  wire [         `LSBF_CARRIER_W*N_BEAM-1:0] carrier,
-    input  wire [                         N_BEAM-1:0] steer,
-    input  wire [                         N_BEAM-1:0] resteer_req,
-    input  wire [                         N_BEAM-1:0] shadow_free,
-    input  wire                                       idle,
-    input  wire [                                1:0] run_beam,
-    input  wire                                       run_train,
-    input  wire                                       finish,
-    input  wire                                       rot_take,
-    input  wire [           `LSBF_CORDIC_ANGLE_W-1:0] rot_value,
-    output wire                                       start,
-    output wire                                       start_train,
-    output wire [                                1:0] start_beam,
-    output wire                                       start_steer,
-    output wire [                    `LSBF_DIR_W-1:0] start_held_u,
-    output wire [                    `LSBF_DIR_W-1:0] start_held_v,
-    output wire [                `LSBF_CARRIER_W-1:0] start_held_carrier,
-    output wire [           `LSBF_CORDIC_ANGLE_W-1:0] start_held_rot,
-    output wire [                         N_BEAM-1:0] claim,
-    output wire [       `LSBF_MANT_CPLX_W*N_ELEM-1:0] run_weights,
-    output wire [           `LSBF_CORDIC_ANGLE_W-1:0] run_theta,
-    output wire [                    `LSBF_PHI_W-1:0] run_phi
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              ctl_rst,
+    input  wire                              sol_valid,
+    input  wire [                       1:0] sol_beam,
+    input  wire                              sol_fallback,
+    input  wire [  `LSBF_PHASE_W*N_BEAM-1:0] theta_ref,
+    input  wire [    `LSBF_PHI_W*N_BEAM-1:0] phi_meas1,
+    input  wire [    `LSBF_DIR_W*N_BEAM-1:0] dir_u,
+    input  wire [    `LSBF_DIR_W*N_BEAM-1:0] dir_v,
+    input  wire [`LSBF_CARRIER_W*N_BEAM-1:0] carrier,
+    input  wire [                N_BEAM-1:0] steer,
+    input  wire [                N_BEAM-1:0] resteer_req,
+    input  wire [                N_BEAM-1:0] shadow_free,
+    input  wire                              idle,
+    input  wire [                       1:0] run_beam,
+    input  wire                              run_train,
+    input  wire                              finish,
+    input  wire                              rot_take,
+    input  wire [  `LSBF_CORDIC_ANGLE_W-1:0] rot_value,
+    output wire                              start,
+    output wire                              start_train,
+    output wire [                       1:0] start_beam,
+    output wire                              start_steer,
+    output wire [           `LSBF_DIR_W-1:0] start_held_u,
+    output wire [           `LSBF_DIR_W-1:0] start_held_v,
+    output wire [       `LSBF_CARRIER_W-1:0] start_held_carrier,
+    output wire [  `LSBF_CORDIC_ANGLE_W-1:0] start_held_rot,
+    output wire [                N_BEAM-1:0] claim,
+    output wire [  `LSBF_CORDIC_ANGLE_W-1:0] run_theta,
+    output wire [           `LSBF_PHI_W-1:0] run_phi
 );
 
-  localparam MANT_CPLX_W = `LSBF_MANT_CPLX_W;
   localparam ANGLE_W = `LSBF_CORDIC_ANGLE_W;
   localparam DIR_W = `LSBF_DIR_W;
   localparam CARRIER_W = `LSBF_CARRIER_W;
@@ -61,7 +57,6 @@ module lsbf_coef_gen_req #(
   wire [3:0] steer_all;
   wire [ANGLE_W-1:0] cap_theta[0:3];
   wire [PHI_W-1:0] cap_phi[0:3];
-  wire [MANT_CPLX_W*N_ELEM-1:0] cap_weights[0:3];
   wire [ANGLE_W-1:0] held_rot[0:3];
   wire [DIR_W-1:0] held_u[0:3];
   wire [DIR_W-1:0] held_v[0:3];
@@ -122,7 +117,6 @@ module lsbf_coef_gen_req #(
       reg [CARRIER_W-1:0] held_carrier_reg;
       reg [ANGLE_W-1:0] cap_theta_reg;
       reg [PHI_W-1:0] cap_phi_reg;
-      reg [MANT_CPLX_W*N_ELEM-1:0] cap_weights_reg;
 
       always @(posedge clk) begin
         if (!rst_n || ctl_rst) begin
@@ -181,7 +175,6 @@ module lsbf_coef_gen_req #(
           cap_theta_reg <= theta_ref[b*PHASE_W+PHASE_W-ANGLE_W+:ANGLE_W] +
               {{(ANGLE_W - 1) {1'b0}}, theta_ref[b*PHASE_W+PHASE_W-ANGLE_W-1]};
           cap_phi_reg <= phi_meas1[b*PHI_W+:PHI_W];
-          cap_weights_reg <= w_flat[b*MANT_CPLX_W*N_ELEM+:MANT_CPLX_W*N_ELEM];
         end
       end
 
@@ -197,7 +190,6 @@ module lsbf_coef_gen_req #(
       assign held_carrier[b] = held_carrier_reg;
       assign cap_theta[b] = cap_theta_reg;
       assign cap_phi[b] = cap_phi_reg;
-      assign cap_weights[b] = cap_weights_reg;
       assign steer_all[b] = steer[b];
     end
 
@@ -212,7 +204,6 @@ module lsbf_coef_gen_req #(
       assign held_carrier[b] = {CARRIER_W{1'b0}};
       assign cap_theta[b] = {ANGLE_W{1'b0}};
       assign cap_phi[b] = {PHI_W{1'b0}};
-      assign cap_weights[b] = {(MANT_CPLX_W * N_ELEM) {1'b0}};
     end
   endgenerate
 
@@ -221,7 +212,6 @@ module lsbf_coef_gen_req #(
   assign start_held_v = held_v[start_beam_pick];
   assign start_held_carrier = held_carrier[start_beam_pick];
   assign start_held_rot = held_rot[start_beam_pick];
-  assign run_weights = cap_weights[run_beam];
   assign run_theta = cap_theta[run_beam];
   assign run_phi = cap_phi[run_beam];
 

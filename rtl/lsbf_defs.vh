@@ -166,6 +166,12 @@
 `define LSBF_TXG_SHIFT_W 5
 `define LSBF_TXG_W 13
 
+// Fields of the generator's bank write port
+`define LSBF_FIELD_W 2
+`define LSBF_FIELD_COEF 2'd0
+`define LSBF_FIELD_SHIFT 2'd1
+`define LSBF_FIELD_TXG 2'd2
+
 // Navigation and mast table
 `define LSBF_MAST_W 128
 `define LSBF_MAST_IDX_MAX_W 8

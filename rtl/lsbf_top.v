@@ -282,16 +282,29 @@ module lsbf_top #(
   // Coefficient generator
   wire gen_wr_en;
   wire [1:0] gen_wr_beam;
+  wire gen_wr_bank;
+  wire [`LSBF_FIELD_W-1:0] gen_wr_field;
   wire [4:0] gen_wr_elem;
   wire [2:0] gen_wr_tap;
   wire [`LSBF_COEF_CPLX_W-1:0] gen_wr_data;
-  wire gen_shift_wr_en;
-  wire [`LSBF_SHIFT_W-1:0] gen_shift_data;
-  wire [`LSBF_TXG_W-1:0] gen_txg_data;
   wire [N_BEAM-1:0] gen_ready;
   wire [N_BEAM-1:0] gen_busy;
   wire [N_BEAM-1:0] gen_claim;
+  wire [N_BEAM-1:0] shadow_hold;
   wire [N_BEAM-1:0] gen_hold;
+  wire gen_h_rd_en;
+  wire [1:0] gen_h_rd_beam;
+  wire [4:0] gen_h_rd_elem;
+  wire [`LSBF_MANT_CPLX_W-1:0] gen_h_rd_data;
+  wire gen_w_rd_en;
+  wire [1:0] gen_w_rd_beam;
+  wire [4:0] gen_w_rd_elem;
+  wire [`LSBF_MANT_CPLX_W-1:0] gen_w_rd_data;
+  wire lag_wr_en;
+  wire [1:0] lag_wr_beam;
+  wire [4:0] lag_wr_elem;
+  wire [2:0] lag_wr_tap;
+  wire [`LSBF_LTAP_W-1:0] lag_wr_data;
   wire ev_weights_ready;
   wire [`LSBF_LTAP_W*N_BEAM*N_ELEM*N_TAP-1:0] lag_taps;
   wire [`LSBF_DIR_W*N_BEAM-1:0] gen_dir_u;
@@ -407,7 +420,7 @@ module lsbf_top #(
   endgenerate
 
   // Hold a shadow for the generator from the start of a run to its ready mark
-  assign gen_hold = gen_busy | gen_claim;
+  assign shadow_hold = gen_busy | gen_claim;
 
   // Gather interrupt events
   assign hw_events = {
@@ -553,7 +566,7 @@ module lsbf_top #(
       .shift_wr_tx_strb (shift_wr_tx_strb),
       .shift_wr_txg_data(shift_wr_txg_data),
       .txg_regs         (txg_regs),
-      .gen_hold         (gen_hold),
+      .gen_hold         (shadow_hold),
       .coef_rd_en       (coef_rd_en),
       .coef_rd_bank     (coef_rd_bank),
       .coef_rd_beam     (coef_rd_beam),
@@ -707,7 +720,7 @@ module lsbf_top #(
       .sw_discard    (sw_discard),
       .sw_ctrl_err   (sw_ctrl_err),
       .gen_ready     (gen_ready),
-      .gen_hold      (gen_hold),
+      .gen_hold      (shadow_hold),
       .ho_discard    (ho_discard),
       .swap_queued   (swap_queued),
       .swap_cancel   (swap_cancel),
@@ -768,12 +781,11 @@ module lsbf_top #(
       .shift_wr_txg_data(shift_wr_txg_data),
       .gen_wr_en        (gen_wr_en),
       .gen_wr_beam      (gen_wr_beam),
+      .gen_wr_bank      (gen_wr_bank),
+      .gen_wr_field     (gen_wr_field),
       .gen_wr_elem      (gen_wr_elem),
       .gen_wr_tap       (gen_wr_tap),
       .gen_wr_data      (gen_wr_data),
-      .gen_shift_wr_en  (gen_shift_wr_en),
-      .gen_shift_data   (gen_shift_data),
-      .gen_txg_data     (gen_txg_data),
       .rd_en            (coef_rd_en),
       .rd_bank          (coef_rd_bank),
       .rd_beam          (coef_rd_beam),
@@ -996,8 +1008,15 @@ module lsbf_top #(
       .sol_valid       (sol_valid),
       .sol_beam        (sol_beam),
       .sol_fallback    (sol_fallback),
-      .w_flat          (w_flat),
-      .h_flat          (h_flat),
+      .gen_h_rd_en     (gen_h_rd_en),
+      .gen_h_rd_beam   (gen_h_rd_beam),
+      .gen_h_rd_elem   (gen_h_rd_elem),
+      .gen_h_rd_data   (gen_h_rd_data),
+      .gen_w_rd_en     (gen_w_rd_en),
+      .gen_w_rd_beam   (gen_w_rd_beam),
+      .gen_w_rd_elem   (gen_w_rd_elem),
+      .gen_w_rd_data   (gen_w_rd_data),
+      .gen_hold        (gen_hold),
       .theta_ref       (theta_ref),
       .phi_meas1       (phi_meas1),
       .dir_u           (gen_dir_u),
@@ -1010,19 +1029,23 @@ module lsbf_top #(
       .tx_level        (cfg_tx_level),
       .resteer_req     (resteer_req),
       .shadow_state    (shadow_state),
+      .master_sel      (master_sel),
       .gen_wr_en       (gen_wr_en),
       .gen_wr_beam     (gen_wr_beam),
+      .gen_wr_bank     (gen_wr_bank),
+      .gen_wr_field    (gen_wr_field),
       .gen_wr_elem     (gen_wr_elem),
       .gen_wr_tap      (gen_wr_tap),
       .gen_wr_data     (gen_wr_data),
-      .gen_shift_wr_en (gen_shift_wr_en),
-      .gen_shift_data  (gen_shift_data),
-      .gen_txg_data    (gen_txg_data),
       .gen_ready       (gen_ready),
       .gen_busy        (gen_busy),
       .gen_claim       (gen_claim),
       .ev_weights_ready(ev_weights_ready),
-      .lag_taps        (lag_taps)
+      .lag_wr_en       (lag_wr_en),
+      .lag_wr_beam     (lag_wr_beam),
+      .lag_wr_elem     (lag_wr_elem),
+      .lag_wr_tap      (lag_wr_tap),
+      .lag_wr_data     (lag_wr_data)
   );
 
   lsbf_regs_nav #(

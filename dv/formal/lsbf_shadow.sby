@@ -8,7 +8,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DFORMAL -I. lsbf_delay.v lsbf_cordic.v lsbf_coef_gen_mul.v lsbf_coef_gen_geom.v lsbf_lagrange.v lsbf_coef_gen_txg.v lsbf_coef_gen_scale.v lsbf_coef_gen_req.v lsbf_coef_gen_chan.v lsbf_coef_gen_lag.v lsbf_coef_gen.v lsbf_beam_state.v lsbf_regs_coef.v lsbf_regs_beam.v lsbf_beam_state_sva.sv lsbf_formal_sva.sv lsbf_shadow_formal.sv --top lsbf_shadow_formal
+read_slang -DFORMAL -I. lsbf_delay.v lsbf_cordic.v lsbf_coef_gen_mul.v lsbf_coef_gen_geom.v lsbf_lagrange.v lsbf_coef_gen_txg.v lsbf_coef_gen_scale.v lsbf_coef_gen_req.v lsbf_coef_gen_chan.v lsbf_coef_gen.v lsbf_beam_state.v lsbf_regs_coef.v lsbf_regs_beam.v lsbf_beam_state_sva.sv lsbf_formal_sva.sv lsbf_shadow_formal.sv --top lsbf_shadow_formal
 prep -top lsbf_shadow_formal
 
 [files]
@@ -23,7 +23,6 @@ lsbf_defs_full.vh ../../rtl/lsbf_defs.vh
 ../../rtl/lsbf_coef_gen_scale.v
 ../../rtl/lsbf_coef_gen_req.v
 ../../rtl/lsbf_coef_gen_chan.v
-../../rtl/lsbf_coef_gen_lag.v
 ../../rtl/lsbf_coef_gen.v
 ../../rtl/lsbf_beam_state.v
 ../../rtl/lsbf_regs_coef.v

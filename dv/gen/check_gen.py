@@ -67,6 +67,7 @@ class Checker:
         self.first_result = None
         self.last_ready = None
         self.tx_levels = []
+        self.ctl_cycle = None
 
     def fail(self, text):
         self.failures.append(text)
@@ -248,7 +249,10 @@ class Checker:
                 self.current.pop(values[1], None)
             elif kind == "WR":
                 cycle, beam, elem, tap, real, imag = values
-                if beam not in self.current:
+                # A write already on the port in the first cycle of a control reset completes
+                if beam not in self.current and self.ctl_cycle == cycle + 1:
+                    pass
+                elif beam not in self.current:
                     self.fail(f"line {number}: write to beam {beam} outside a run")
                 else:
                     self.current[beam]["writes"].append((elem, tap, real, imag))
@@ -263,6 +267,7 @@ class Checker:
                 lags.setdefault(beam, np.zeros((self.n_elem, self.n_tap), dtype=np.int64))
                 lags[beam][elem, tap] = value
             elif kind == "CTL":
+                self.ctl_cycle = values[0]
                 self.pending.clear()
                 self.held.clear()
                 self.current.clear()

@@ -35,19 +35,32 @@ module tb_coef_gen;
   logic [`LSBF_TX_LEVEL_W-1:0] tx_level = `LSBF_TX_LEVEL_RESET;
   logic [N_BEAM-1:0] resteer_req = '0;
   logic [`LSBF_SHADOW_W*N_BEAM-1:0] shadow_state;
+  logic [N_BEAM-1:0] master_sel = '0;
   logic gen_wr_en;
   logic [1:0] gen_wr_beam;
+  logic gen_wr_bank;
+  logic [`LSBF_FIELD_W-1:0] gen_wr_field;
   logic [4:0] gen_wr_elem;
   logic [2:0] gen_wr_tap;
   logic [`LSBF_COEF_CPLX_W-1:0] gen_wr_data;
-  logic gen_shift_wr_en;
-  logic [`LSBF_SHIFT_W-1:0] gen_shift_data;
-  logic [`LSBF_TXG_W-1:0] gen_txg_data;
   logic [N_BEAM-1:0] gen_ready;
   logic [N_BEAM-1:0] gen_busy;
   logic [N_BEAM-1:0] gen_claim;
   logic ev_weights_ready;
-  logic [`LSBF_LTAP_W*N_BEAM*N_ELEM*N_TAP-1:0] lag_taps;
+  logic gen_h_rd_en;
+  logic [1:0] gen_h_rd_beam;
+  logic [4:0] gen_h_rd_elem;
+  logic [`LSBF_MANT_CPLX_W-1:0] gen_h_rd_data;
+  logic gen_w_rd_en;
+  logic [1:0] gen_w_rd_beam;
+  logic [4:0] gen_w_rd_elem;
+  logic [`LSBF_MANT_CPLX_W-1:0] gen_w_rd_data;
+  logic [N_BEAM-1:0] gen_hold;
+  logic lag_wr_en;
+  logic [1:0] lag_wr_beam;
+  logic [4:0] lag_wr_elem;
+  logic [2:0] lag_wr_tap;
+  logic [`LSBF_LTAP_W-1:0] lag_wr_data;
 
   lsbf_coef_gen #(
       .N_ELEM(N_ELEM),
@@ -60,8 +73,15 @@ module tb_coef_gen;
       .sol_valid       (sol_valid),
       .sol_beam        (sol_beam),
       .sol_fallback    (sol_fallback),
-      .w_flat          (w_flat),
-      .h_flat          (h_flat),
+      .gen_h_rd_en     (gen_h_rd_en),
+      .gen_h_rd_beam   (gen_h_rd_beam),
+      .gen_h_rd_elem   (gen_h_rd_elem),
+      .gen_h_rd_data   (gen_h_rd_data),
+      .gen_w_rd_en     (gen_w_rd_en),
+      .gen_w_rd_beam   (gen_w_rd_beam),
+      .gen_w_rd_elem   (gen_w_rd_elem),
+      .gen_w_rd_data   (gen_w_rd_data),
+      .gen_hold        (gen_hold),
       .theta_ref       (theta_ref),
       .phi_meas1       (phi_meas1),
       .dir_u           (dir_u),
@@ -74,22 +94,74 @@ module tb_coef_gen;
       .tx_level        (tx_level),
       .resteer_req     (resteer_req),
       .shadow_state    (shadow_state),
+      .master_sel      (master_sel),
       .gen_wr_en       (gen_wr_en),
       .gen_wr_beam     (gen_wr_beam),
+      .gen_wr_bank     (gen_wr_bank),
+      .gen_wr_field    (gen_wr_field),
       .gen_wr_elem     (gen_wr_elem),
       .gen_wr_tap      (gen_wr_tap),
       .gen_wr_data     (gen_wr_data),
-      .gen_shift_wr_en (gen_shift_wr_en),
-      .gen_shift_data  (gen_shift_data),
-      .gen_txg_data    (gen_txg_data),
       .gen_ready       (gen_ready),
       .gen_busy        (gen_busy),
       .gen_claim       (gen_claim),
       .ev_weights_ready(ev_weights_ready),
-      .lag_taps        (lag_taps)
+      .lag_wr_en       (lag_wr_en),
+      .lag_wr_beam     (lag_wr_beam),
+      .lag_wr_elem     (lag_wr_elem),
+      .lag_wr_tap      (lag_wr_tap),
+      .lag_wr_data     (lag_wr_data)
   );
 
   always #1.25 clk = ~clk;
+
+  // Solver model: published weights, read one element a cycle
+  // A result waits in the back buffer until the registered hold of its beam is low.
+  logic [`LSBF_MANT_CPLX_W*N_BEAM*N_ELEM-1:0] w_published = '0;
+  logic [N_BEAM-1:0] hold_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) hold_seen <= '0;
+    else hold_seen <= gen_hold;
+    if (gen_w_rd_en) begin
+      gen_w_rd_data <= w_published[(int'(gen_w_rd_beam)*N_ELEM+int'(gen_w_rd_elem))*48+:48];
+    end
+  end
+
+  // Correlator model: channel vectors, read one element a cycle, and the Lagrange tap copy
+  logic signed [17:0] lag_copy[N_BEAM][N_ELEM][N_TAP];
+
+  // Tap k at zero delay, by the Lagrange formula in fixed point
+  function automatic longint zero_tap(input int k);
+    longint q;
+    longint t;
+    longint position;
+    if (N_TAP == 1) return 65536;
+    q = 1;
+    for (int m = 0; m < N_TAP; m++) if (m != k) q *= k - m;
+    t = (2 * (64'sd1 <<< 20) + (q < 0 ? -q : q)) / (2 * (q < 0 ? -q : q));
+    if (q < 0) t = -t;
+    position = (N_TAP - 1) * 32768;
+    for (int m = 0; m < N_TAP; m++) begin
+      if (m != k) t = (t * (position - m * 65536) + 32768) >>> 16;
+    end
+    return (t + 8) >>> 4;
+  endfunction
+
+  always @(posedge clk) begin
+    if (gen_h_rd_en) begin
+      gen_h_rd_data <= h_flat[(int'(gen_h_rd_beam)*N_ELEM+int'(gen_h_rd_elem))*48+:48];
+    end
+    if (!rst_n || ctl_rst) begin
+      for (int b = 0; b < N_BEAM; b++) begin
+        for (int e = 0; e < N_ELEM; e++) begin
+          for (int k = 0; k < N_TAP; k++) lag_copy[b][e][k] <= 18'(zero_tap(k));
+        end
+      end
+    end else if (lag_wr_en) begin
+      lag_copy[lag_wr_beam][lag_wr_elem][lag_wr_tap] <= lag_wr_data;
+    end
+  end
 
   // Cycle count and log
   longint cycle = 0;
@@ -113,9 +185,11 @@ module tb_coef_gen;
     end
   end
 
+  // A discard may follow a swap, so move the master bank at random
   task automatic discard(input int b);
     @(negedge clk);
     shadow[b] = FREE;
+    master_sel[b] = master_sel[b] ^ 1'($urandom_range(1, 0));
     $fdisplay(log_fd, "DISCARD %0d %0d", cycle, b);
   endtask
 
@@ -157,6 +231,7 @@ module tb_coef_gen;
   // Check the write port and log everything the checker needs
   logic [N_BEAM-1:0] busy_last = '0;
   logic [N_BEAM-1:0] ready_last = '0;
+  int shift_written = -1;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -165,12 +240,30 @@ module tb_coef_gen;
           $error("write to beam %0d whose shadow is not free", gen_wr_beam);
           errors++;
         end
-        $fdisplay(log_fd, "WR %0d %0d %0d %0d %0d %0d", cycle, gen_wr_beam, gen_wr_elem,
-                  gen_wr_tap, $signed(gen_wr_data[17:0]), $signed(gen_wr_data[35:18]));
-      end
-      if (gen_shift_wr_en) begin
-        $fdisplay(log_fd, "SH %0d %0d %0d %0d %0d", cycle, gen_wr_beam, gen_shift_data,
-                  gen_txg_data[12:5], gen_txg_data[4:0]);
+        if (gen_wr_bank != !master_sel[gen_wr_beam]) begin
+          $error("write to beam %0d bank %0d, which is its master", gen_wr_beam, gen_wr_bank);
+          errors++;
+        end
+        case (gen_wr_field)
+          `LSBF_FIELD_COEF: begin
+            shift_written = -1;
+            $fdisplay(log_fd, "WR %0d %0d %0d %0d %0d %0d", cycle, gen_wr_beam, gen_wr_elem,
+                      gen_wr_tap, $signed(gen_wr_data[17:0]), $signed(gen_wr_data[35:18]));
+          end
+          `LSBF_FIELD_SHIFT: shift_written = int'(gen_wr_data[4:0]);
+          `LSBF_FIELD_TXG: begin
+            if (shift_written < 0) begin
+              $error("gain written to beam %0d without a shift just before", gen_wr_beam);
+              errors++;
+            end
+            $fdisplay(log_fd, "SH %0d %0d %0d %0d %0d", cycle, gen_wr_beam, shift_written,
+                      gen_wr_data[12:5], gen_wr_data[4:0]);
+          end
+          default: begin
+            $error("write with unknown field %0d", gen_wr_field);
+            errors++;
+          end
+        endcase
       end
       for (int b = 0; b < N_BEAM; b++) begin
         if (gen_busy[b] && !busy_last[b]) $fdisplay(log_fd, "START %0d %0d", cycle, b);
@@ -191,8 +284,7 @@ module tb_coef_gen;
   task automatic dump_taps(input int b);
     for (int e = 0; e < N_ELEM; e++) begin
       for (int k = 0; k < N_TAP; k++) begin
-        $fdisplay(log_fd, "LAG %0d %0d %0d %0d %0d", cycle, b, e, k,
-                  $signed(lag_taps[((b*N_ELEM+e)*N_TAP+k)*18+:18]));
+        $fdisplay(log_fd, "LAG %0d %0d %0d %0d %0d", cycle, b, e, k, lag_copy[b][e][k]);
       end
     end
   endtask
@@ -303,8 +395,15 @@ module tb_coef_gen;
           uniform(-10000, 10000);
       h_flat[(b*N_ELEM+e)*48+:24] = 24'(hr);
       h_flat[(b*N_ELEM+e)*48+24+:24] = 24'(hi);
-      $fdisplay(log_fd, "W %0d %0d %0d %0d", b, e, wr_int, wi_int);
       $fdisplay(log_fd, "H %0d %0d %0d %0d", b, e, hr, hi);
+    end
+
+    // Publish in a cycle where the solver's copy of the hold is low
+    while (hold_seen[b]) @(negedge clk);
+    w_published[b*N_ELEM*48+:N_ELEM*48] = w_flat[b*N_ELEM*48+:N_ELEM*48];
+    for (int e = 0; e < N_ELEM; e++) begin
+      $fdisplay(log_fd, "W %0d %0d %0d %0d", b, e, $signed(w_flat[(b*N_ELEM+e)*48+:24]),
+                $signed(w_flat[(b*N_ELEM+e)*48+24+:24]));
     end
     theta_ref[32*b+:32] = $urandom();
     phi_meas1[16*b+:16] = 16'($urandom());
@@ -417,6 +516,33 @@ module tb_coef_gen;
       wait_idle(20000);
       free_all();
       $display("gen_resteer: step %0d done", step);
+    end
+  endtask
+
+  // A new result of the beam arriving in every cycle of a re-steer, from its request to past its
+  // ready mark. Each run must use the weights of exactly one published result.
+  task automatic test_publish();
+    int run_len;
+    int u;
+    run_len = 2 * N_ELEM * N_TAP + N_ELEM + 109;
+    $display("gen_publish: a result in each cycle of a re-steer's run");
+    random_dir(0, 1'b0);
+    send_result(0, 1'b0, 0, 0);
+    wait_idle(20000);
+    free_all();
+    for (int offset = 0; offset < run_len + 8; offset++) begin
+      u = $signed(dir_u[15:0]) + uniform(-300, 300);
+      set_dir(0, u, $signed(dir_v[15:0]), carrier[15:0], 1'b0);
+      request_resteer(0);
+      repeat (offset) @(negedge clk);
+      send_result(0, 1'b0, offset % 2, 0);
+
+      // Free a shadow that the re-steer marked ready, so a late result can run
+      repeat (run_len + 50) @(posedge clk);
+      free_all();
+      wait_idle(20000);
+      free_all();
+      if (offset % 50 == 0) $display("gen_publish: offset %0d done", offset);
     end
   endtask
 
@@ -585,6 +711,7 @@ module tb_coef_gen;
     $fdisplay(log_fd, "CFG %0d %0d %0d %0d %0d", N_ELEM, N_BEAM, N_TAP, fs_ref, tx_level);
     set_positions(200);
     for (int b = 0; b < N_BEAM; b++) set_dir(b, 0, 0, 16384, 1'b0);
+    master_sel = N_BEAM'($urandom());
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -596,6 +723,7 @@ module tb_coef_gen;
       "gen_adapt": test_adapt();
       "gen_resteer": test_resteer();
       "gen_priority": test_priority();
+      "gen_publish": test_publish();
       "gen_wait": test_wait();
       "gen_abort": test_abort();
       "gen_ctlrst": test_ctl_reset();

@@ -15,7 +15,12 @@ module lsbf_coef_gen_sva #(
     input logic [                      1:0] gen_wr_beam,
     input logic [                      4:0] gen_wr_elem,
     input logic [                      2:0] gen_wr_tap,
-    input logic                             gen_shift_wr_en,
+    input logic [        `LSBF_FIELD_W-1:0] gen_wr_field,
+    input logic                             gen_w_rd_en,
+    input logic [                      1:0] gen_w_rd_beam,
+    input logic                             gen_h_rd_en,
+    input logic [                      1:0] gen_h_rd_beam,
+    input logic [               N_BEAM-1:0] gen_hold,
     input logic [               N_BEAM-1:0] gen_ready,
     input logic [               N_BEAM-1:0] gen_busy,
     input logic [               N_BEAM-1:0] gen_claim,
@@ -28,7 +33,11 @@ module lsbf_coef_gen_sva #(
   localparam int N_ITEM = N_ELEM * N_TAP;
 
   logic [N_BEAM-1:0] free;
+  logic coef_write;
+  logic shift_write;
+  logic gain_write;
   int writes;
+  logic shift_seen;
   int next_elem;
   int next_tap;
 
@@ -36,13 +45,20 @@ module lsbf_coef_gen_sva #(
     assign free[b] = shadow_state[2*b+:2] == `LSBF_SHADOW_FREE;
   end
 
+  assign coef_write  = gen_wr_en && gen_wr_field == `LSBF_FIELD_COEF;
+  assign shift_write = gen_wr_en && gen_wr_field == `LSBF_FIELD_SHIFT;
+  assign gain_write  = gen_wr_en && gen_wr_field == `LSBF_FIELD_TXG;
+
   // Count the writes of the current run and follow their order
   always_ff @(posedge clk) begin
     if (!rst_n || gen_busy == '0) begin
+      shift_seen <= 1'b0;
       writes <= 0;
       next_elem <= 0;
       next_tap <= 0;
-    end else if (gen_wr_en) begin
+    end else if (shift_write) begin
+      shift_seen <= 1'b1;
+    end else if (coef_write) begin
       writes <= writes + 1;
       if (next_tap == N_TAP - 1) begin
         next_tap  <= 0;
@@ -62,21 +78,30 @@ module lsbf_coef_gen_sva #(
 
   a_write_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gen_wr_en |-> int'(gen_wr_elem) == next_elem && int'(gen_wr_tap) == next_tap);
+      coef_write |-> int'(gen_wr_elem) == next_elem && int'(gen_wr_tap) == next_tap);
+
+  a_field_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gen_wr_en |-> gen_wr_field <= `LSBF_FIELD_TXG);
 
   a_shift_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gen_shift_wr_en |-> free[gen_wr_beam] && gen_busy[gen_wr_beam] && writes == N_ITEM);
+      shift_write |-> free[gen_wr_beam] && gen_busy[gen_wr_beam] && writes == N_ITEM);
+
+  a_gain_after_shift :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gain_write |-> shift_seen && gen_busy[gen_wr_beam] && writes == N_ITEM);
 
   a_ready_free :
   assert property (@(posedge clk) disable iff (!rst_n) (gen_ready & ~free) == '0);
 
-  a_ready_after_shift :
-  assert property (@(posedge clk) disable iff (!rst_n) gen_ready != '0 |-> $past(gen_shift_wr_en));
+  // Put the gain on the port in the cycle before the ready mark
+  a_ready_after_gain :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_ready != '0 |-> $past(gain_write));
 
-  a_shift_then_ready :
+  a_gain_then_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gen_shift_wr_en |=> gen_ready != '0 || abort);
+      gain_write |=> gen_ready != '0 || abort || ctl_rst || $past(abort || ctl_rst));
 
   a_ready_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gen_ready));
@@ -99,13 +124,35 @@ module lsbf_coef_gen_sva #(
     assert property (@(posedge clk) disable iff (!rst_n) $rose(gen_busy[b]) |-> $past(gen_claim[b]));
   end
 
-  // Stop at once on a control-plane reset
+  // Stop on a control-plane reset, letting the write already on the port finish
   a_reset_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_rst |-> !gen_wr_en && !gen_shift_wr_en && gen_ready == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_rst |-> gen_ready == '0);
+
+  a_reset_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_rst |=> !gen_wr_en);
 
   a_reset_idle :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_rst |=> gen_busy == '0);
+
+  // Read weights only under a hold that was already high in the cycle before
+  a_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gen_w_rd_en |-> gen_hold[gen_w_rd_beam] && $past(gen_hold[gen_w_rd_beam]));
+
+  a_hold_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gen_w_rd_en |=> gen_hold[$past(gen_w_rd_beam)]);
+
+  a_hold_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gen_hold));
+
+  a_read_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gen_h_rd_en || gen_w_rd_en |-> gen_busy != '0);
+
+  a_read_one_beam :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gen_h_rd_en && gen_w_rd_en |-> gen_h_rd_beam == gen_w_rd_beam);
 
   // The normalization of a bank is final before its first write item is scaled
   a_norm_settled :
@@ -130,7 +177,12 @@ bind lsbf_coef_gen lsbf_coef_gen_sva #(
     .gen_wr_beam     (gen_wr_beam),
     .gen_wr_elem     (gen_wr_elem),
     .gen_wr_tap      (gen_wr_tap),
-    .gen_shift_wr_en (gen_shift_wr_en),
+    .gen_wr_field    (gen_wr_field),
+    .gen_w_rd_en     (gen_w_rd_en),
+    .gen_w_rd_beam   (gen_w_rd_beam),
+    .gen_h_rd_en     (gen_h_rd_en),
+    .gen_h_rd_beam   (gen_h_rd_beam),
+    .gen_hold        (gen_hold),
     .gen_ready       (gen_ready),
     .gen_busy        (gen_busy),
     .gen_claim       (gen_claim),

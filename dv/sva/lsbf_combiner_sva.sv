@@ -29,7 +29,6 @@ module lsbf_coef_bank_sva #(
     input logic [                                      1:0] shift_wr_tx_strb,
     input logic                                             gen_wr_en,
     input logic [                                      1:0] gen_wr_beam,
-    input logic                                             gen_shift_wr_en,
     input logic [                 2*`LSBF_TXG_W*N_BEAM-1:0] txg_regs,
     input logic [                               N_BEAM-1:0] tx_coef_sel,
     input logic [                               N_BEAM-1:0] tx_gain_sel,
@@ -213,7 +212,7 @@ module lsbf_coef_bank_sva #(
   // Check that the generator writes a shadow that no consumer reads
   a_gen_write_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (gen_wr_en || gen_shift_wr_en) && gen_wr_beam < N_BEAM |->
+      gen_wr_en && gen_wr_beam < N_BEAM |->
       coef_sel[gen_wr_beam] == master_sel[gen_wr_beam] &&
       shift_sel[gen_wr_beam] == master_sel[gen_wr_beam] &&
       tx_coef_sel[gen_wr_beam] == master_sel[gen_wr_beam] &&
@@ -222,14 +221,14 @@ module lsbf_coef_bank_sva #(
 
   a_gen_beam_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {gen_wr_en, gen_shift_wr_en, shift_wr_tx_strb}
+      {gen_wr_en, shift_wr_tx_strb}
   ))
   else $error("generator or gain write strobe unknown after reset");
 
   // Check that software and the generator never write one beam together
   a_gen_reg_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (gen_wr_en || gen_shift_wr_en) && (wr_en || shift_wr_en || |shift_wr_tx_strb) |->
+      gen_wr_en && (wr_en || shift_wr_en || |shift_wr_tx_strb) |->
       (wr_en ? wr_beam : shift_wr_beam) != gen_wr_beam)
   else $error("register and generator writes to beam %0d in one cycle", gen_wr_beam);
 
@@ -395,7 +394,6 @@ bind lsbf_coef_bank lsbf_coef_bank_sva #(
     .shift_wr_tx_strb(shift_wr_tx_strb),
     .gen_wr_en       (gen_wr_en),
     .gen_wr_beam     (gen_wr_beam),
-    .gen_shift_wr_en (gen_shift_wr_en),
     .txg_regs        (txg_regs),
     .tx_coef_sel     (tx_coef_sel),
     .tx_gain_sel     (tx_gain_sel),

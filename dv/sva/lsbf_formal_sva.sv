@@ -335,7 +335,6 @@ module lsbf_shadow_owner_sva #(
     input logic [                      3:0] sw_ready,
     input logic                             sw_ctrl_err,
     input logic                             gen_wr_en,
-    input logic                             gen_shift_wr_en,
     input logic [                      1:0] gen_wr_beam,
     input logic [               N_BEAM-1:0] gen_ready,
     input logic [               N_BEAM-1:0] gen_busy,
@@ -362,8 +361,7 @@ module lsbf_shadow_owner_sva #(
           (coef_wr_bank != master_sel[b] && shadow_free[b] && !gen_hold[b]);
       sw_shift_ok[b] = !(shift_wr_en && shift_wr_beam == 2'(b)) ||
           (shift_wr_bank != master_sel[b] && shadow_free[b] && !gen_hold[b]);
-      gen_ok[b] = !((gen_wr_en || gen_shift_wr_en) && gen_wr_beam == 2'(b)) ||
-          (shadow_free[b] && gen_busy[b]);
+      gen_ok[b] = !(gen_wr_en && gen_wr_beam == 2'(b)) || (shadow_free[b] && gen_busy[b]);
       held_ready[b] = sw_ctrl_we && sw_ready[b] && gen_hold[b];
     end
   end
@@ -736,25 +734,24 @@ bind lsbf_timebase lsbf_timebase_load_sva u_load_sva (
 bind lsbf_top lsbf_shadow_owner_sva #(
     .N_BEAM(N_BEAM)
 ) u_shadow_owner_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .coef_wr_en     (coef_wr_en),
-    .coef_wr_bank   (coef_wr_bank),
-    .coef_wr_beam   (coef_wr_beam),
-    .shift_wr_en    (shift_wr_en),
-    .shift_wr_bank  (shift_wr_bank),
-    .shift_wr_beam  (shift_wr_beam),
-    .sw_ctrl_we     (sw_ctrl_we),
-    .sw_ready       (sw_ready),
-    .sw_ctrl_err    (sw_ctrl_err),
-    .gen_wr_en      (gen_wr_en),
-    .gen_shift_wr_en(gen_shift_wr_en),
-    .gen_wr_beam    (gen_wr_beam),
-    .gen_ready      (gen_ready),
-    .gen_busy       (gen_busy),
-    .gen_hold       (gen_hold),
-    .master_sel     (master_sel),
-    .shadow_state   (shadow_state)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .coef_wr_en   (coef_wr_en),
+    .coef_wr_bank (coef_wr_bank),
+    .coef_wr_beam (coef_wr_beam),
+    .shift_wr_en  (shift_wr_en),
+    .shift_wr_bank(shift_wr_bank),
+    .shift_wr_beam(shift_wr_beam),
+    .sw_ctrl_we   (sw_ctrl_we),
+    .sw_ready     (sw_ready),
+    .sw_ctrl_err  (sw_ctrl_err),
+    .gen_wr_en    (gen_wr_en),
+    .gen_wr_beam  (gen_wr_beam),
+    .gen_ready    (gen_ready),
+    .gen_busy     (gen_busy),
+    .gen_hold     (shadow_hold),
+    .master_sel   (master_sel),
+    .shadow_state (shadow_state)
 );
 `endif
 

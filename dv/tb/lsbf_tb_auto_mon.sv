@@ -73,9 +73,7 @@ module lsbf_tb_gen_mon #(
     input logic [       4:0] gen_wr_elem,
     input logic [       2:0] gen_wr_tap,
     input logic [      35:0] gen_wr_data,
-    input logic              gen_shift_wr_en,
-    input logic [       4:0] gen_shift_data,
-    input logic [      12:0] gen_txg_data,
+    input logic [       1:0] gen_wr_field,
     input logic [N_BEAM-1:0] gen_ready,
     input logic [N_BEAM-1:0] gen_busy
 );
@@ -83,6 +81,7 @@ module lsbf_tb_gen_mon #(
   logic [N_BEAM-1:0] busy_seen = '0;
   logic [48*N_BEAM-1:0] dir_seen = '0;
   logic [N_BEAM-1:0] steer_seen = '0;
+  logic [4:0] shift_seen = '0;
 
   initial fd = lsbf_tb_open_log("gen.txt");
   final if (fd != 0) $fclose(fd);
@@ -90,12 +89,14 @@ module lsbf_tb_gen_mon #(
   always @(posedge clk) begin
     string line;
     if (fd != 0 && tb_lsbf.u_log.obs_started) begin
-      if (gen_wr_en === 1'b1)
+      // Log the shift with the gain that follows it, the last write of a run
+      if (gen_wr_en === 1'b1 && gen_wr_field == `LSBF_FIELD_COEF)
         $fdisplay(fd, "%0h C %0h %0h %0h %09h", tb_lsbf.u_log.obs_cyc, gen_wr_beam, gen_wr_elem,
                   gen_wr_tap, gen_wr_data);
-      if (gen_shift_wr_en === 1'b1)
-        $fdisplay(fd, "%0h S %0h %02h %04h", tb_lsbf.u_log.obs_cyc, gen_wr_beam, gen_shift_data,
-                  gen_txg_data);
+      if (gen_wr_en === 1'b1 && gen_wr_field == `LSBF_FIELD_SHIFT) shift_seen = gen_wr_data[4:0];
+      if (gen_wr_en === 1'b1 && gen_wr_field == `LSBF_FIELD_TXG)
+        $fdisplay(fd, "%0h S %0h %02h %04h", tb_lsbf.u_log.obs_cyc, gen_wr_beam, shift_seen,
+                  gen_wr_data[12:0]);
       if (gen_ready !== '0) $fdisplay(fd, "%0h R %0h", tb_lsbf.u_log.obs_cyc, gen_ready);
       // Log a result's weights and channel vector, re-steer requests and direction changes
       if (sol_valid === 1'b1 && int'(sol_beam) < N_BEAM) begin
@@ -221,8 +222,8 @@ bind lsbf_coef_gen lsbf_tb_gen_mon #(
     .sol_valid      (sol_valid),
     .sol_beam       (sol_beam),
     .sol_fallback   (sol_fallback),
-    .w_flat         (w_flat),
-    .h_flat         (h_flat),
+    .w_flat         (lsbf_top.w_flat),
+    .h_flat         (lsbf_top.h_flat),
     .theta_ref      (theta_ref),
     .phi_meas1      (phi_meas1),
     .dir_u          (dir_u),
@@ -235,9 +236,7 @@ bind lsbf_coef_gen lsbf_tb_gen_mon #(
     .gen_wr_elem    (gen_wr_elem),
     .gen_wr_tap     (gen_wr_tap),
     .gen_wr_data    (gen_wr_data),
-    .gen_shift_wr_en(gen_shift_wr_en),
-    .gen_shift_data (gen_shift_data),
-    .gen_txg_data   (gen_txg_data),
+    .gen_wr_field   (gen_wr_field),
     .gen_ready      (gen_ready),
     .gen_busy       (gen_busy)
 );

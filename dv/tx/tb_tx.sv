@@ -51,12 +51,11 @@ module tb_tx #(
   logic  [                                     12:0] shift_wr_txg_data;
   logic                                              gen_wr_en;
   logic  [                                      1:0] gen_wr_beam;
+  logic                                              gen_wr_bank;
+  logic  [                                      1:0] gen_wr_field;
   logic  [                                      4:0] gen_wr_elem;
   logic  [                                      2:0] gen_wr_tap;
   logic  [                                     35:0] gen_wr_data;
-  logic                                              gen_shift_wr_en;
-  logic  [                                      4:0] gen_shift_data;
-  logic  [                                     12:0] gen_txg_data;
   logic                                              rd_valid;
   logic  [                                     17:0] rd_data;
   logic  [                            10*N_BEAM-1:0] shift_regs;
@@ -104,12 +103,11 @@ module tb_tx #(
       .shift_wr_txg_data(shift_wr_txg_data),
       .gen_wr_en        (gen_wr_en),
       .gen_wr_beam      (gen_wr_beam),
+      .gen_wr_bank      (gen_wr_bank),
+      .gen_wr_field     (gen_wr_field),
       .gen_wr_elem      (gen_wr_elem),
       .gen_wr_tap       (gen_wr_tap),
       .gen_wr_data      (gen_wr_data),
-      .gen_shift_wr_en  (gen_shift_wr_en),
-      .gen_shift_data   (gen_shift_data),
-      .gen_txg_data     (gen_txg_data),
       .rd_en            (1'b0),
       .rd_bank          (1'b0),
       .rd_beam          (2'd0),
@@ -229,12 +227,11 @@ module tb_tx #(
     shift_wr_txg_data = '0;
     gen_wr_en = 1'b0;
     gen_wr_beam = '0;
+    gen_wr_bank = 1'b0;
+    gen_wr_field = `LSBF_FIELD_COEF;
     gen_wr_elem = '0;
     gen_wr_tap = '0;
     gen_wr_data = '0;
-    gen_shift_wr_en = 1'b0;
-    gen_shift_data = '0;
-    gen_txg_data = '0;
   endtask
 
   // Compare the shift and gain readback with the expected values
@@ -259,20 +256,23 @@ module tb_tx #(
       for (int e = 0; e < N_ELEM; e++) begin
         for (int k = 0; k < N_TAP; k++) begin
           @(negedge clk);
-          gen_wr_en   = 1'b1;
-          gen_wr_beam = 2'(b);
-          gen_wr_elem = 5'(e);
-          gen_wr_tap  = 3'(k);
-          gen_wr_data = coef_want[1][b][e][k];
+          gen_wr_en    = 1'b1;
+          gen_wr_beam  = 2'(b);
+          gen_wr_bank  = 1'b1;
+          gen_wr_field = `LSBF_FIELD_COEF;
+          gen_wr_elem  = 5'(e);
+          gen_wr_tap   = 3'(k);
+          gen_wr_data  = coef_want[1][b][e][k];
         end
       end
       @(negedge clk);
-      gen_wr_en = 1'b0;
-      gen_shift_wr_en = 1'b1;
-      gen_shift_data = shift_want[1][b];
-      gen_txg_data = gain_want[1][b];
+      gen_wr_field = `LSBF_FIELD_SHIFT;
+      gen_wr_data  = 36'(shift_want[1][b]);
       @(negedge clk);
-      gen_shift_wr_en = 1'b0;
+      gen_wr_field = `LSBF_FIELD_TXG;
+      gen_wr_data  = 36'(gain_want[1][b]);
+      @(negedge clk);
+      gen_wr_en = 1'b0;
     end
   endtask
 

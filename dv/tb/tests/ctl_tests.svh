@@ -2737,12 +2737,14 @@ always @(posedge clk) begin
     for (int b = 0; b < N_BEAM; b++) begin
       if (busy[b] && !ctl_gen_busy_last[b]) ctl_gen_rise[b] = c;
       if (u_dut.gen_ready[b]) ctl_gen_ready[b] = c;
-      if (u_dut.gen_wr_en && int'(u_dut.gen_wr_beam) == b) begin
+      if (u_dut.gen_wr_en && u_dut.gen_wr_field == `LSBF_FIELD_COEF &&
+          int'(u_dut.gen_wr_beam) == b) begin
         if (ctl_gen_writes[b] == 0) ctl_gen_first_write[b] = c;
         ctl_gen_last_write[b] = c;
         ctl_gen_writes[b]++;
       end
-      if (u_dut.gen_shift_wr_en && int'(u_dut.gen_wr_beam) == b) ctl_gen_shift[b] = c;
+      if (u_dut.gen_wr_en && u_dut.gen_wr_field == `LSBF_FIELD_TXG && int'(u_dut.gen_wr_beam) == b)
+        ctl_gen_shift[b] = c;
     end
     ctl_gen_busy_last = busy;
   end
