@@ -2200,12 +2200,20 @@ Runs
 The generator works on one beam at a time. A run is started by one of two
 requests:
 
-- A training result. The solver's weights of the beam, its fallback flag,
-  and the correlator's ``theta_ref`` and ``phi_meas1`` of the beam are
-  captured when the result arrives, and the run is pending until it starts.
+- A training result. The result's fallback flag and the correlator's
+  ``theta_ref`` and ``phi_meas1`` of the beam are captured when the result
+  arrives, and the run is pending until it starts.
 - A re-steer request (``TRAIN_CTRL.RESTEER`` or the scheduler). It recomputes
   the beam's coefficients for its current direction from the weights of its
   last training.
+
+Both kinds of run read the beam's weights from the solver's published
+result, one element a cycle, while the run is in progress. The solver
+publishes a beam's result whole and only between the generator's runs on
+that beam, so every run, a re-steer included, uses the weights of exactly
+one result. A result that the solver finishes while a run reads the same
+beam's weights is published after the run's last read, and it then aborts
+the run as described below.
 
 A pending run of beam ``b`` starts when the generator is idle and the shadow
 of ``b`` is free. Pending training results start before pending re-steers,
@@ -2221,10 +2229,12 @@ of the same beam, and aborts a run of that beam in progress, which then
 starts again with the new weights.
 
 The run writes every coefficient of the beam's shadow bank once, in the
-order element 0 tap 0, element 0 tap 1, and so on, then the receive shift, ``TX_SHIFT`` and ``TX_MANT`` of that bank in one cycle,
-and marks the shadow ready in the next cycle, the ready-marking cycle. The
-shadow reads ready from the cycle after it and ``INT_STAT.WEIGHTS_READY``
-from the second cycle after it.
+order element 0 tap 0, element 0 tap 1, and so on. It then writes the
+bank's receive shift, and after it the transmit gain (``TX_SHIFT`` and
+``TX_MANT``) in the cycle before the ready-marking cycle, so all three are
+in the shadow before it is marked ready. The shadow reads ready from the
+cycle after the ready-marking cycle and ``INT_STAT.WEIGHTS_READY`` from the
+second cycle after it.
 
 A run holds its beam's shadow from its start cycle to its ready-marking
 cycle, both included. The start cycle is the one in which the generator
@@ -2244,8 +2254,9 @@ In the generator's signals (see the microarchitecture document) the hold
 starts in the cycle before ``gen_busy`` of the beam rises and ends in the
 cycle in which ``gen_ready`` pulses, the last cycle of ``gen_busy``. After
 an abort by a new training result it also covers the cycles in which
-``gen_busy`` is low until the new run's start cycle. Every coefficient write (``gen_wr_en``) and the shift write (``gen_shift_wr_en``)
-of the run lie within it. For a ``SHADOW_CTRL.READY`` bit of beam ``b``
+``gen_busy`` is low until the new run's start cycle. Every write of the run
+on ``gen_wr_en``, whatever its field, lies within it. For a
+``SHADOW_CTRL.READY`` bit of beam ``b``
 judged in cycle ``j``, with a run of ``b`` whose start cycle is ``s`` and
 whose ready-marking cycle is ``r``:
 
@@ -2277,7 +2288,8 @@ and shift of that shadow before you mark it ready.
 A control-plane reset (``RESET.CTL``) drops every pending request and every
 run in progress, and returns the generator to its state after ``rst_n``: the
 held weights, the training direction and the held rotation are cleared, and
-the Lagrange taps offered to the correlator return to those of zero delay.
+the correlator's copy of the Lagrange taps returns to the taps of zero
+delay.
 
 A run begins at the earliest in the second cycle after its request, and
 never in the cycle after a training result arrives. It takes exactly
@@ -2361,10 +2373,11 @@ Every ``|L_k|`` is at most 2^16. With ``d_e = 0`` the taps are those
 of zero element delay (for three taps ``0, 65536, 0``, for two taps
 ``32768, 32768``).
 
-The correlator receives these taps for every beam on ``lag_taps``. They are
-updated tap by tap as the run writes the coefficients, so after a run they
-equal the taps in the beam's newest shadow. Before a beam's first run, and
-after a control-plane reset, they are the taps of zero delay.
+The correlator keeps its own copy of these taps for every beam. The
+generator sends each tap as the run writes the coefficient that uses it, so
+after a run the copy equals the taps in the beam's newest shadow. Before a
+beam's first run, and after a control-plane reset, the copy holds the taps
+of zero delay.
 
 Coefficients
 ~~~~~~~~~~~~

@@ -110,10 +110,10 @@ Units
      - Givens QR on CORDIC cell engines, triangular solves, normalization,
        weak and fallback tests
    * - ``lsbf_coef_gen``
-     - run engine, item pipeline, weight rotation, receive shift, shadow
-       writes
+     - run engine, item pipeline, weight and channel reads, weight rotation,
+       receive shift, bank write port, tap stream to the correlator
    * - ``lsbf_coef_gen_req``
-     - requests, captured results, held training state, re-steering
+     - requests, captured result fields, held training state, re-steering
    * - ``lsbf_coef_gen_geom``, ``lsbf_lagrange``
      - steering phases, element delays, Lagrange taps
    * - ``lsbf_coef_gen_chan``
@@ -121,8 +121,6 @@ Units
        direction
    * - ``lsbf_coef_gen_scale``, ``lsbf_coef_gen_txg``, ``lsbf_coef_gen_mul``
      - normalization, transmit gain, the generator's multiplier
-   * - ``lsbf_coef_gen_lag``
-     - Lagrange taps held for the correlator
    * - ``lsbf_geometry``, ``lsbf_nav_input``, ``lsbf_geo_*``
      - navigation records, mast table, extrapolation, range, direction,
        Doppler and rate
@@ -484,12 +482,14 @@ at once on its engines. For each it reports one result.
      - 1, 1
      - one cycle per event
 
-The generator writes the shadow bank of a beam whose shadow is free, one
-complex coefficient per cycle, then the receive shift and the transmit gain,
-then marks the shadow ready. It holds the shadow (``gen_hold``, the OR of
-``gen_busy`` and ``gen_claim``) from the start cycle of the run to the ready
-mark. Meanwhile register writes to that beam's shadow and ``SHADOW_CTRL.READY``
-bits of the beam are refused.
+The generator writes the shadow bank of a beam whose shadow is free through
+a registered write port, one word a cycle: the complex coefficients, then
+the receive shift, then the transmit gain. It then marks the shadow ready.
+The bank decodes the port, so only compares of the port's fields lie in
+front of its storage registers. The generator holds the shadow
+(``shadow_hold`` in the top level, the OR of ``gen_busy`` and ``gen_claim``)
+from the start cycle of the run to the ready mark. Meanwhile register writes
+to that beam's shadow and ``SHADOW_CTRL.READY`` bits of the beam are refused.
 
 .. list-table::
    :header-rows: 1
@@ -497,16 +497,21 @@ bits of the beam are refused.
    * - Signal
      - Width
      - Meaning
-   * - ``gen_wr_en``, ``gen_wr_beam``, ``gen_wr_elem``, ``gen_wr_tap``
-     - 1, 2, 5, 3
-     - coefficient write to the shadow of the beam
+   * - ``gen_wr_en``, ``gen_wr_beam``, ``gen_wr_bank``
+     - 1, 2, 1
+     - write to bank ``gen_wr_bank`` of the beam, which the generator takes
+       as the bank that is not master
+   * - ``gen_wr_field``
+     - 2
+     - ``LSBF_FIELD_COEF`` (0), ``LSBF_FIELD_SHIFT`` (1) or
+       ``LSBF_FIELD_TXG`` (2)
+   * - ``gen_wr_elem``, ``gen_wr_tap``
+     - 5, 3
+     - coefficient index, used with ``LSBF_FIELD_COEF`` only
    * - ``gen_wr_data``
      - 36
-     - ``{Q, I}``, 18 bits each
-   * - ``gen_shift_wr_en``, ``gen_shift_data``, ``gen_txg_data``
-     - 1, 5, 13
-     - shift and transmit gain ``{TX_MANT, TX_SHIFT}`` of the shadow, with
-       ``gen_wr_beam``
+     - a coefficient ``{Q, I}``, 18 bits each, the receive shift in bits
+       4:0, or the transmit gain ``{TX_MANT, TX_SHIFT}`` in bits 12:0
    * - ``gen_ready``
      - 1 per beam
      - one cycle: shadow to ready
@@ -523,6 +528,52 @@ bits of the beam are refused.
    * - ``ev_weights_ready``
      - 1
      - one cycle per ready mark
+
+The generator reads the beam's channel vector from the correlator and its
+weights from the solver, one element a cycle, through the addressed read
+ports ``gen_h_rd_*`` and ``gen_w_rd_*``. It drives a read from its own
+registers in cycle ``c`` and takes the word in cycle ``c + 1``. The weight
+word enters a register of its own before any arithmetic, and the channel
+word goes straight into the operand registers of the generator's
+multipliers. Reads are placed ahead in the item pipeline, so they add no
+cycles to a run.
+
+The generator reads the weights in all three passes of a run that uses
+them (an adaptive training run or a re-steer of adaptive weights), and it
+holds the solver's publication of that beam with ``gen_hold``. The solver
+registers ``gen_hold`` and publishes a beam's new result only in a cycle in
+which its copy is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``gen_h_rd_en``, ``gen_h_rd_beam``, ``gen_h_rd_elem``
+     - 1, 2, 5
+     - read of the channel vector, in the sum pass only
+   * - ``gen_h_rd_data``
+     - 48
+     - ``{Q, I}`` of ``h``, from the correlator's register
+   * - ``gen_w_rd_en``, ``gen_w_rd_beam``, ``gen_w_rd_elem``
+     - 1, 2, 5
+     - read of the published weights
+   * - ``gen_w_rd_data``
+     - 48
+     - ``{Q, I}`` of ``w``, from the solver's register
+   * - ``gen_hold``
+     - 1 per beam
+     - from the run's first cycle until the cycle after its
+       last weight read, or the cycle after an abort or a control-plane
+       reset. The first read comes five cycles after the rise.
+   * - ``lag_wr_en``, ``lag_wr_beam``, ``lag_wr_elem``, ``lag_wr_tap``
+     - 1, 2, 5, 3
+     - write of one Lagrange tap to the correlator's copy, in the same cycle
+       as the bank write of the coefficient that uses it
+   * - ``lag_wr_data``
+     - 18
+     - the tap, Q2.16
 
 Navigation signals
 ------------------
@@ -683,12 +734,16 @@ Weight solver
 Coefficient generator
 ~~~~~~~~~~~~~~~~~~~~~
 
-- The generator needs no ``master_sel``: the coefficient bank writes the
-  bank that is not master, and the generator only writes a free shadow.
+- The generator takes ``master_sel`` only to name the written bank on its
+  port. The master bank of a beam cannot change while the generator holds
+  its free shadow, so the bank is registered with every write.
 - ``w_exp`` and ``h_exp`` enter only through common scale and are not used.
-- ``lag_taps`` are updated as each run writes the coefficients, not at a
-  window's start. The correlator should latch them when a window opens if
-  it needs them fixed for the window.
+- The correlator's tap copy is updated as each run writes the coefficients,
+  not at a window's start. The correlator should latch the taps when a
+  window opens if it needs them fixed for the window.
+- A write on the port in the first cycle of a control-plane reset was
+  registered before the reset and completes. The shadow is still held in
+  that cycle.
 - ``gen_busy`` is high for the whole run, from the cycle after the request
   is taken to the ready mark, not only while coefficients are written.
   ``gen_claim`` adds the cycle in which the request is taken, so that the

@@ -103,7 +103,8 @@ initial reset. Numbers are hexadecimal unless stated.
      - a coefficient write of the generator, ``{Q, I}`` as 9 digits
    * - ``gen.txt``
      - ``cyc S beam shift txg``
-     - the shift write, ``txg`` as ``{TX_MANT, TX_SHIFT}``
+     - the transmit gain write, ``txg`` as ``{TX_MANT, TX_SHIFT}``, with
+       the receive shift that the run wrote before it
    * - ``gen.txt``
      - ``cyc R mask``, ``cyc B mask``
      - ``gen_ready``, and ``gen_busy`` whenever it changes
@@ -242,8 +243,8 @@ design from random register values.
 beam 0's and so starts in a cycle that the interface specification fixes,
 and aims one ``SHADOW_CTRL.READY`` write of beam 1 at each of those cycles in
 turn. The write amid the coefficient writes is placed from where beam 0's run
-wrote its own. The test watches the generator's ``gen_busy``, ``gen_wr_en``,
-``gen_shift_wr_en`` and ``gen_ready`` through hierarchical references and
+wrote its own. The test watches the generator's ``gen_busy``, ``gen_wr_en``
+with its field and ``gen_ready`` through hierarchical references and
 fails when a run starts, writes or marks its shadow off the specified
 cycles. The model predicts each write's response and the shadow states
 from the same rules, judges both generated banks against the generator's
@@ -369,7 +370,9 @@ line the runner cannot read stops the run.
        result over a re-steer, a result waiting for a busy shadow, ready
        marks refused while a run holds its shadow (start cycle, writes,
        ready-marking cycle, the gap after an abort), transmit level, clamped
-       delays
+       delays, and a new result of a beam in each cycle of its re-steer run.
+       The bench models the correlator's and solver's read ports, the
+       solver's publication under ``gen_hold`` and the correlator's tap copy.
    * - Transmit path
      - random traffic with swaps, map changes, enables, resets and
        underflow at five builds
