@@ -37,7 +37,7 @@ module lsbf_corr_lane #(
     output wire                                                       row_wr_en,
     output wire [                               `LSBF_SNAP_IDX_W-1:0] row_wr_index,
     output wire [                            `LSBF_CPLX_W*N_ELEM-1:0] row_wr_data,
-    output wire [                       `LSBF_MANT_CPLX_W*N_ELEM-1:0] h_flat,
+    output wire [                       `LSBF_MANT_CPLX_W*N_ELEM-1:0] h_vec,
     output wire [                                    `LSBF_EXP_W-1:0] h_exp,
     output wire [                                   `LSBF_EREF_W-1:0] e_ref,
     output wire [                                  `LSBF_SNAPE_W-1:0] snap_energy,
@@ -485,7 +485,7 @@ module lsbf_corr_lane #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Hold the results
-  reg [MANT_CPLX_W*N_ELEM-1:0] h_flat_reg;
+  reg [MANT_CPLX_W*N_ELEM-1:0] h_vec_reg;
   reg [EXP_W-1:0] h_exp_reg;
   reg [EREF_W-1:0] e_ref_reg;
   reg [SNAPE_W-1:0] snap_energy_reg;
@@ -502,7 +502,7 @@ module lsbf_corr_lane #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      h_flat_reg      <= {(MANT_CPLX_W * N_ELEM) {1'b0}};
+      h_vec_reg       <= {(MANT_CPLX_W * N_ELEM) {1'b0}};
       h_exp_reg       <= {EXP_W{1'b0}};
       e_ref_reg       <= {EREF_W{1'b0}};
       snap_energy_reg <= {SNAPE_W{1'b0}};
@@ -514,7 +514,7 @@ module lsbf_corr_lane #(
       peak_detect_reg <= 1'b0;
       peak_first_reg  <= {LAG_W{1'b0}};
     end else begin
-      if (h_wr_en) h_flat_reg[h_wr_elem*MANT_CPLX_W+:MANT_CPLX_W] <= h_wr_data;
+      if (h_wr_en) h_vec_reg[h_wr_elem*MANT_CPLX_W+:MANT_CPLX_W] <= h_wr_data;
       if (elem_done) h_exp_reg <= elem_h_exp;
       if (eref_due) e_ref_reg <= train_sum_reg[ESUM_W-1:0] * len_reg;
       if (snap_done) snap_energy_reg <= snap_energy_value;
@@ -583,7 +583,7 @@ module lsbf_corr_lane #(
 
   assign res_done    = res_done_reg;
   assign meas_done   = meas_done_reg;
-  assign h_flat      = h_flat_reg;
+  assign h_vec       = h_vec_reg;
   assign h_exp       = h_exp_reg;
   assign e_ref       = e_ref_reg;
   assign snap_energy = snap_energy_reg;

@@ -550,7 +550,7 @@ module lsbf_correlator #(
   assign snp_win_err   = snp_err_reg;
 
   // Keep the correlator's own copy of the Lagrange taps
-  wire [TAP_W*N_BEAM*N_ELEM*N_TAP-1:0] lag_taps;
+  wire [TAP_W*N_BEAM*N_ELEM*N_TAP-1:0] taps_copy;
 
   lsbf_corr_taps #(
       .N_ELEM(N_ELEM),
@@ -565,11 +565,11 @@ module lsbf_correlator #(
       .lag_wr_elem(lag_wr_elem),
       .lag_wr_tap (lag_wr_tap),
       .lag_wr_data(lag_wr_data),
-      .taps       (lag_taps)
+      .taps       (taps_copy)
   );
 
   // Build one lane per beam
-  wire [MANT_CPLX_W*N_BEAM*N_ELEM-1:0] h_flat;
+  wire [MANT_CPLX_W*N_BEAM*N_ELEM-1:0] h_lanes;
 
   wire [N_BEAM-1:0] lane_res;
   wire [N_BEAM-1:0] lane_meas;
@@ -592,7 +592,7 @@ module lsbf_correlator #(
           .open_spacing(cfg_train_spacing),
           .open_lag_set(treq_lag_set),
           .open_lag    (treq_lag),
-          .open_taps   (lag_taps[b*BEAM_TAPS_W+:BEAM_TAPS_W]),
+          .open_taps   (taps_copy[b*BEAM_TAPS_W+:BEAM_TAPS_W]),
           .lag_sw_set  (cfg_train_lag_set[b]),
           .lag_sw      (cfg_train_lag[b*LAG_W+:LAG_W]),
           .peak_thresh (cfg_peak_thresh),
@@ -613,7 +613,7 @@ module lsbf_correlator #(
           .row_wr_en   (row_wr_en[b]),
           .row_wr_index(row_wr_index[b*IDX_W+:IDX_W]),
           .row_wr_data (row_wr_data[b*ROW_W+:ROW_W]),
-          .h_flat      (h_flat[b*N_ELEM*MANT_CPLX_W+:N_ELEM*MANT_CPLX_W]),
+          .h_vec       (h_lanes[b*N_ELEM*MANT_CPLX_W+:N_ELEM*MANT_CPLX_W]),
           .h_exp       (h_exp[b*EXP_W+:EXP_W]),
           .e_ref       (e_ref[b*EREF_W+:EREF_W]),
           .snap_energy (snap_energy[b*SNAPE_W+:SNAPE_W]),
@@ -687,13 +687,13 @@ module lsbf_correlator #(
     for (i = 0; i < N_BEAM; i = i + 1) begin
       for (k = 0; k < N_ELEM; k = k + 1) begin
         if (gen_h_rd_beam == i[1:0] && gen_h_rd_elem == k[4:0]) begin
-          gen_h_pick = h_flat[(i*N_ELEM+k)*MANT_CPLX_W+:MANT_CPLX_W];
+          gen_h_pick = h_lanes[(i*N_ELEM+k)*MANT_CPLX_W+:MANT_CPLX_W];
         end
         if (reg_h_rd_beam == i[1:0] && reg_h_rd_elem == k[4:0]) begin
-          reg_h_pick = h_flat[(i*N_ELEM+k)*MANT_CPLX_W+:MANT_CPLX_W];
+          reg_h_pick = h_lanes[(i*N_ELEM+k)*MANT_CPLX_W+:MANT_CPLX_W];
         end
         if (sol_h_rd_beam == i[1:0] && sol_h_rd_elem == k[4:0]) begin
-          sol_h_pick = h_flat[(i*N_ELEM+k)*MANT_CPLX_W+:MANT_CPLX_W];
+          sol_h_pick = h_lanes[(i*N_ELEM+k)*MANT_CPLX_W+:MANT_CPLX_W];
         end
       end
     end
