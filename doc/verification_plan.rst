@@ -111,7 +111,8 @@ initial reset. Numbers are hexadecimal unless stated.
    * - ``gen.txt``
      - ``cyc W beam fallback theta phi w... h...``
      - a solver result (``sol_valid``) with the beam's ``theta_ref``,
-       ``phi_meas1``, and ``w_flat`` and ``h_flat`` as 12 digits per element
+       ``phi_meas1``, and the beam's current weights and channel vector as
+       12 digits per element
    * - ``gen.txt``
      - ``cyc T mask``, ``cyc U beam u v carrier steer``
      - ``resteer_req``, and the generator's direction inputs of a beam
@@ -357,14 +358,22 @@ line the runner cannot read stops the run.
    * - Weight solver
      - random covariances at N = 4 to 32, dead element, 40 dB interferer,
        weak training and each fallback cause, exponent extremes, soft reset
-       in mid-solve, four beams interleaved at N = 4, 16, 23 and 32. A bound
-       checker counts the writes in flight to every vector element, dot sum,
-       ``q`` and reciprocal, and fails any read that would pass one of them.
+       in mid-solve, four beams interleaved at N = 4, 16, 23 and 32, one beam
+       alone at N = 4, 16 and 32, a result held back while its beam is held,
+       and a new result that becomes ready in each cycle of a weight read of
+       its beam, where every read must return one result whole. The bench
+       models the correlator's channel vector port and the generator's weight
+       reads under ``gen_hold``. A bound checker counts the writes in flight
+       to every vector element, dot sum, ``q`` and reciprocal, and fails any
+       read that would pass one of them.
    * - Training correlator
      - manual window timer, RAM wrappers, windows at every lag, detection
        rules, timestamp jumps, consecutive windows with different spacings
        sharing the reciprocal, a control reset during the snapshots, channel
-       vectors below 2^23 and an all-zero vector
+       vectors below 2^23 and an all-zero vector. The bench writes the taps
+       through the generator's stream after reset, reads every channel vector
+       on all three read ports, and expects the taps of zero delay in windows
+       taken after a control reset.
    * - Coefficient generator
      - steering, adaptive and fallback results, re-steering, priority of a
        result over a re-steer, a result waiting for a busy shadow, ready
