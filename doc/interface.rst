@@ -1565,11 +1565,10 @@ scheduler does. When the request is taken, the lane latches:
    * - slot
      - the request's slot
 
-The taps are the correlator's own copy. It follows each tap that the
-coefficient generator writes one cycle after the write (see Coefficient
-generator, Lagrange taps (bit-exact)), and ``rst_n`` and ``RESET.CTL`` return
-it to the taps of zero delay. A tap that the generator writes in the cycle
-before a window is taken reaches the copy too late for that window.
+The taps come from the correlator's own copy (see Coefficient generator,
+Lagrange taps (bit-exact)). The copy takes each tap at the end of the cycle
+in which the generator sends it, so a tap sent in the cycle in which a window
+is taken is not used by that window.
 
 Settings written later apply to the next window. A request that sets a lag
 loads the tracked lag when it is taken, even if the window is dropped later.

@@ -383,13 +383,6 @@ when ``CTRL.AUTO`` is set.
    * - ``treq_lag_set``, ``treq_lag``
      - 1, 4
      - load the tracked lag before the window
-   * - ``lag_wr_en``, ``lag_wr_beam``, ``lag_wr_elem``, ``lag_wr_tap``
-     - 1, 2, 5, 3
-     - write of one Lagrange tap to the correlator's copy, one cycle after
-       the generator computed it
-   * - ``lag_wr_data``
-     - 18
-     - the tap, Q2.16
 
 The correlator reports each finished first sequence and each finished
 frame. Per-beam results are held in registers until the lane's next window
@@ -488,10 +481,6 @@ result becomes current.
      - 1, 2, 5 in, 48 out
      - read ports of the current weight mantissas for the generator and the
        register window, ``{Q, I}`` 24 bits each
-   * - ``gen_hold``
-     - 1 per beam, in
-     - high while the generator reads the beam's weights, and no result of
-       the beam is published meanwhile
    * - ``w_exp``
      - 8 per beam
      - shared exponent of ``w``, signed
