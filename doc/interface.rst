@@ -1028,6 +1028,14 @@ complex sample. Element ``e`` of beam ``b``'s channel vector is at
 in-phase mantissa in that word and the quadrature mantissa in the next,
 sign-extended from 24 bits. ``TRAIN_STAT.H_EXP`` and ``W_EXP`` hold the
 exponents. These two windows are read only and a write gets ``SLVERR``.
+A channel vector or weight word comes from the correlator or the solver,
+which hold them, and the read waits two cycles for it. Its ``RVALID`` rises
+two cycles later than for the other adaptive loop registers, and the word is
+the one current four cycles before ``RVALID`` rises. Each word belongs to one
+result of the beam, the old or the new one, never a mix of the two. The
+``I`` and ``Q`` words and the elements of a vector are separate reads, so a
+vector that you read while the beam's next result is reported can hold words
+of both results.
 Element ``e`` of snapshot ``n`` of beam ``b`` is at
 0x8000 + 0x2000 b + 0x80 n + 4 e, as a complex sample. Addresses of beams,
 elements or snapshots beyond the build get ``SLVERR``.
@@ -1251,6 +1259,8 @@ Requests that meet
      - cannot meet, a swap needs a ready shadow and a write a free one
    * - AXI read and write of one register in one cycle
      - the read returns the old value
+   * - Channel vector or weight read and a new result of the same beam
+     - the word is that of the old result or of the new one, never a mix
    * - Two timed commands for one target at one timestamp
      - queue order, last NCO load and map win, swap masks ORed
 
@@ -1554,6 +1564,11 @@ scheduler does. When the request is taken, the lane latches:
      - the beam's Lagrange taps for element ``e`` and tap ``j``, Q2.16
    * - slot
      - the request's slot
+
+The taps come from the correlator's own copy (see Coefficient generator,
+Lagrange taps (bit-exact)). The copy takes each tap at the end of the cycle
+in which the generator sends it, so a tap sent in the cycle in which a window
+is taken is not used by that window.
 
 Settings written later apply to the next window. A request that sets a lag
 loads the tracked lag when it is taken, even if the window is dropped later.
@@ -1881,6 +1896,13 @@ fallback instead, and the coefficient generator then uses the steering vector.
 Up to ``N_BEAM`` beams are solved at once. A beam's result is reported once
 for each training result of that beam.
 
+A finished result is kept apart from the current one until the coefficient
+generator is not reading the beam's weights. The weights, ``W_EXP``, ``WEAK``
+and ``FALLBACK`` of the beam then become current together, and the result is
+reported (``sol_valid``) in the cycle in which they do. A re-steer or a
+register read that meets a new result therefore sees the old result or the
+new one, never a mix.
+
 Arithmetic
 ~~~~~~~~~~
 
@@ -2055,29 +2077,33 @@ the first ``res_valid`` to the last ``sol_valid``.
    * - 4
      - 1
      - 57
-     - 4,342
-     - 4,381
+     - 4,343
+     - 4,382
    * - 16
      - 8
      - 68
-     - 7,246
-     - 7,763
+     - 7,247
+     - 7,764
    * - 23
      - 32
      - 57
      -
-     - 7,557
+     - 7,558
    * - 32
      - 32
      - 68
-     - 9,912
-     - 10,379
+     - 9,913
+     - 10,380
 
 ``E`` is the smallest power of two not below ``N_ELEM (N_ELEM + 1) / 34``, so
 that each engine holds about 17 cells of every beam's triangle, and
 ``P`` is the larger of 57 and ``N_BEAM`` times the cells per engine. The
 solver's share of the 12,800-cycle budget from the last training sample to
 ready weights is 10,500 cycles, which the four measured sizes meet.
+
+The figures count to the report of a result that the generator does not
+hold. A result that finishes while the generator reads the beam's weights is
+reported two cycles after the generator's hold of the beam ends.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -2094,12 +2120,15 @@ Requests that meet
      - dropped, no result is reported for it
    * - results of several beams ready in one cycle
      - reported one per cycle, in an order that is free
+   * - a result finishes while the generator reads the beam's weights
+     - reported whole after the generator's last weight read of the beam
 
 Soft reset
 ~~~~~~~~~~
 
-A control-plane soft reset clears every queued and running solve, and no
-result is reported for them. ``TRAIN_STAT`` and the weights window keep the
+A control-plane soft reset clears every queued and running solve and every
+finished result that waits for the generator, and no result is reported for
+them. ``TRAIN_STAT`` and the weights window keep the
 last reported result. A training result that arrives during the reset is
 dropped.
 
@@ -2200,12 +2229,20 @@ Runs
 The generator works on one beam at a time. A run is started by one of two
 requests:
 
-- A training result. The solver's weights of the beam, its fallback flag,
-  and the correlator's ``theta_ref`` and ``phi_meas1`` of the beam are
-  captured when the result arrives, and the run is pending until it starts.
+- A training result. The result's fallback flag and the correlator's
+  ``theta_ref`` and ``phi_meas1`` of the beam are captured when the result
+  arrives, and the run is pending until it starts.
 - A re-steer request (``TRAIN_CTRL.RESTEER`` or the scheduler). It recomputes
   the beam's coefficients for its current direction from the weights of its
   last training.
+
+Both kinds of run read the beam's weights from the solver's published
+result, one element a cycle, while the run is in progress. The solver
+publishes a beam's result whole and only between the generator's runs on
+that beam, so every run, a re-steer included, uses the weights of exactly
+one result. A result that the solver finishes while a run reads the same
+beam's weights is published after the run's last read, and it then aborts
+the run as described below.
 
 A pending run of beam ``b`` starts when the generator is idle and the shadow
 of ``b`` is free. Pending training results start before pending re-steers,
@@ -2221,10 +2258,12 @@ of the same beam, and aborts a run of that beam in progress, which then
 starts again with the new weights.
 
 The run writes every coefficient of the beam's shadow bank once, in the
-order element 0 tap 0, element 0 tap 1, and so on, then the receive shift, ``TX_SHIFT`` and ``TX_MANT`` of that bank in one cycle,
-and marks the shadow ready in the next cycle, the ready-marking cycle. The
-shadow reads ready from the cycle after it and ``INT_STAT.WEIGHTS_READY``
-from the second cycle after it.
+order element 0 tap 0, element 0 tap 1, and so on. It then writes the
+bank's receive shift, and after it the transmit gain (``TX_SHIFT`` and
+``TX_MANT``) in the cycle before the ready-marking cycle, so all three are
+in the shadow before it is marked ready. The shadow reads ready from the
+cycle after the ready-marking cycle and ``INT_STAT.WEIGHTS_READY`` from the
+second cycle after it.
 
 A run holds its beam's shadow from its start cycle to its ready-marking
 cycle, both included. The start cycle is the one in which the generator
@@ -2244,8 +2283,9 @@ In the generator's signals (see the microarchitecture document) the hold
 starts in the cycle before ``gen_busy`` of the beam rises and ends in the
 cycle in which ``gen_ready`` pulses, the last cycle of ``gen_busy``. After
 an abort by a new training result it also covers the cycles in which
-``gen_busy`` is low until the new run's start cycle. Every coefficient write (``gen_wr_en``) and the shift write (``gen_shift_wr_en``)
-of the run lie within it. For a ``SHADOW_CTRL.READY`` bit of beam ``b``
+``gen_busy`` is low until the new run's start cycle. Every write of the run
+on ``gen_wr_en``, whatever its field, lies within it. For a
+``SHADOW_CTRL.READY`` bit of beam ``b``
 judged in cycle ``j``, with a run of ``b`` whose start cycle is ``s`` and
 whose ready-marking cycle is ``r``:
 
@@ -2277,7 +2317,8 @@ and shift of that shadow before you mark it ready.
 A control-plane reset (``RESET.CTL``) drops every pending request and every
 run in progress, and returns the generator to its state after ``rst_n``: the
 held weights, the training direction and the held rotation are cleared, and
-the Lagrange taps offered to the correlator return to those of zero delay.
+the correlator's copy of the Lagrange taps returns to the taps of zero
+delay.
 
 A run begins at the earliest in the second cycle after its request, and
 never in the cycle after a training result arrives. It takes exactly
@@ -2361,10 +2402,11 @@ Every ``|L_k|`` is at most 2^16. With ``d_e = 0`` the taps are those
 of zero element delay (for three taps ``0, 65536, 0``, for two taps
 ``32768, 32768``).
 
-The correlator receives these taps for every beam on ``lag_taps``. They are
-updated tap by tap as the run writes the coefficients, so after a run they
-equal the taps in the beam's newest shadow. Before a beam's first run, and
-after a control-plane reset, they are the taps of zero delay.
+The correlator keeps its own copy of these taps for every beam. The
+generator sends each tap as the run writes the coefficient that uses it, so
+after a run the copy equals the taps in the beam's newest shadow. Before a
+beam's first run, and after a control-plane reset, the copy holds the taps
+of zero delay.
 
 Coefficients
 ~~~~~~~~~~~~

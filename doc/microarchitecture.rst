@@ -105,17 +105,17 @@ Units
        transmit gain, calibration
    * - ``lsbf_correlator``, ``lsbf_corr_lane``, ``lsbf_corr_beam``,
        ``lsbf_corr_elem``, ``lsbf_corr_mac``, ``lsbf_corr_snap``,
-       ``lsbf_train_manual``
+       ``lsbf_corr_taps``, ``lsbf_train_manual``
      - training RAM, one lane per beam (beam correlation, channel vector,
-       snapshots, phases), manual window timer
+       snapshots, phases), copy of the Lagrange taps, manual window timer
    * - ``lsbf_solver`` and ``lsbf_solver_*``, ``lsbf_cordic_replay``
      - Givens QR on CORDIC cell engines, triangular solves, normalization,
        weak and fallback tests
    * - ``lsbf_coef_gen``
-     - run engine, item pipeline, weight rotation, receive shift, shadow
-       writes
+     - run engine, item pipeline, weight and channel reads, weight rotation,
+       receive shift, bank write port, tap stream to the correlator
    * - ``lsbf_coef_gen_req``
-     - requests, captured results, held training state, re-steering
+     - requests, captured result fields, held training state, re-steering
    * - ``lsbf_coef_gen_geom``, ``lsbf_lagrange``
      - steering phases, element delays, Lagrange taps
    * - ``lsbf_coef_gen_chan``
@@ -123,8 +123,6 @@ Units
        direction
    * - ``lsbf_coef_gen_scale``, ``lsbf_coef_gen_txg``, ``lsbf_coef_gen_mul``
      - normalization, transmit gain, the generator's multiplier
-   * - ``lsbf_coef_gen_lag``
-     - Lagrange taps held for the correlator
    * - ``lsbf_geometry``, ``lsbf_nav_input``, ``lsbf_geo_*``
      - navigation records, mast table, extrapolation, range, direction,
        Doppler and rate
@@ -344,7 +342,9 @@ A write takes effect at the end of its ``win_ack`` cycle, and ``BVALID``
 rises in the next cycle. A register read returns the values of the cycle in
 which ``win_req`` rose, and a RAM read the contents at the read, so
 ``RVALID`` rises two cycles after ``win_ack`` or later. A unit with plain
-registers acknowledges in the second cycle of the request.
+registers acknowledges in the second cycle of the request. ``lsbf_regs_adapt``
+acknowledges a channel vector or weight read in the fourth cycle, after it
+has read the word from the correlator or the solver.
 
 .. list-table::
    :header-rows: 1
@@ -406,10 +406,6 @@ when ``CTRL.AUTO`` is set.
    * - ``treq_lag_set``, ``treq_lag``
      - 1, 4
      - load the tracked lag before the window
-   * - ``lag_taps``
-     - 18 per beam, element and tap
-     - Lagrange taps of each beam's current direction, Q2.16, index
-       ``(b*N_ELEM+e)*N_TAP+k``
 
 The correlator reports each finished first sequence and each finished
 frame. Per-beam results are held in registers until the lane's next window
@@ -428,9 +424,10 @@ overwrites them.
    * - ``meas_valid``, ``meas_beam``
      - 1, 2
      - one cycle: both sequences of the frame done
-   * - ``h_flat``
-     - 48 per beam and element
-     - channel vector mantissas, ``{Q, I}`` 24 bits each
+   * - ``gen_h_rd_*``, ``reg_h_rd_*``, ``sol_h_rd_*``
+     - 1, 2, 5 in, 48 out
+     - read ports of the channel vector mantissas for the generator, the
+       register window and the solver, ``{Q, I}`` 24 bits each
    * - ``h_exp``
      - 8 per beam
      - shared exponent of ``h``, signed
@@ -465,6 +462,11 @@ overwrites them.
      - 1
      - one cycle per refused window
 
+Each channel vector and weight read port takes ``*_rd_en``, ``*_rd_beam`` and
+``*_rd_elem`` from the reader's registers in cycle ``c`` and returns
+``*_rd_data`` from the holder's register in cycle ``c + 1``, one element a
+cycle with no stall.
+
 The solver reads the snapshot RAM through a read port with priority over the
 register window. Data for a read issued in cycle ``c`` is valid in cycle
 ``c + 2``.
@@ -483,7 +485,8 @@ register window. Data for a read issued in cycle ``c`` is valid in cycle
      - the row, ``{Q, I}`` per element
 
 The solver queues ``res_valid`` events per beam and serves up to four beams
-at once on its engines. For each it reports one result.
+at once on its engines. For each it reports one result, in the cycle the
+result becomes current.
 
 .. list-table::
    :header-rows: 1
@@ -493,13 +496,14 @@ at once on its engines. For each it reports one result.
      - Meaning
    * - ``sol_valid``, ``sol_beam``
      - 1, 2
-     - one cycle: weights of the beam are final
+     - one cycle: the beam's new result is current
    * - ``sol_fallback``, ``sol_weak``
      - 1, 1
      - with ``sol_valid``: use the steering vector; the weak test caused it
-   * - ``w_flat``
-     - 48 per beam and element
-     - weight mantissas ``{Q, I}``, 24 bits each
+   * - ``gen_w_rd_*``, ``reg_w_rd_*``
+     - 1, 2, 5 in, 48 out
+     - read ports of the current weight mantissas for the generator and the
+       register window, ``{Q, I}`` 24 bits each
    * - ``w_exp``
      - 8 per beam
      - shared exponent of ``w``, signed
@@ -507,12 +511,14 @@ at once on its engines. For each it reports one result.
      - 1, 1
      - one cycle per event
 
-The generator writes the shadow bank of a beam whose shadow is free, one
-complex coefficient per cycle, then the receive shift and the transmit gain,
-then marks the shadow ready. It holds the shadow (``gen_hold``, the OR of
-``gen_busy`` and ``gen_claim``) from the start cycle of the run to the ready
-mark. Meanwhile register writes to that beam's shadow and ``SHADOW_CTRL.READY``
-bits of the beam are refused.
+The generator writes the shadow bank of a beam whose shadow is free through
+a registered write port, one word a cycle: the complex coefficients, then
+the receive shift, then the transmit gain. It then marks the shadow ready.
+The bank decodes the port, so only compares of the port's fields lie in
+front of its storage registers. The generator holds the shadow
+(``shadow_hold`` in the top level, the OR of ``gen_busy`` and ``gen_claim``)
+from the start cycle of the run to the ready mark. Meanwhile register writes
+to that beam's shadow and ``SHADOW_CTRL.READY`` bits of the beam are refused.
 
 .. list-table::
    :header-rows: 1
@@ -520,16 +526,21 @@ bits of the beam are refused.
    * - Signal
      - Width
      - Meaning
-   * - ``gen_wr_en``, ``gen_wr_beam``, ``gen_wr_elem``, ``gen_wr_tap``
-     - 1, 2, 5, 3
-     - coefficient write to the shadow of the beam
+   * - ``gen_wr_en``, ``gen_wr_beam``, ``gen_wr_bank``
+     - 1, 2, 1
+     - write to bank ``gen_wr_bank`` of the beam, which the generator takes
+       as the bank that is not master
+   * - ``gen_wr_field``
+     - 2
+     - ``LSBF_FIELD_COEF`` (0), ``LSBF_FIELD_SHIFT`` (1) or
+       ``LSBF_FIELD_TXG`` (2)
+   * - ``gen_wr_elem``, ``gen_wr_tap``
+     - 5, 3
+     - coefficient index, used with ``LSBF_FIELD_COEF`` only
    * - ``gen_wr_data``
      - 36
-     - ``{Q, I}``, 18 bits each
-   * - ``gen_shift_wr_en``, ``gen_shift_data``, ``gen_txg_data``
-     - 1, 5, 13
-     - shift and transmit gain ``{TX_MANT, TX_SHIFT}`` of the shadow, with
-       ``gen_wr_beam``
+     - a coefficient ``{Q, I}``, 18 bits each, the receive shift in bits
+       4:0, or the transmit gain ``{TX_MANT, TX_SHIFT}`` in bits 12:0
    * - ``gen_ready``
      - 1 per beam
      - one cycle: shadow to ready
@@ -546,6 +557,52 @@ bits of the beam are refused.
    * - ``ev_weights_ready``
      - 1
      - one cycle per ready mark
+
+The generator reads the beam's channel vector from the correlator and its
+weights from the solver, one element a cycle, through the addressed read
+ports ``gen_h_rd_*`` and ``gen_w_rd_*``. It drives a read from its own
+registers in cycle ``c`` and takes the word in cycle ``c + 1``. The weight
+word enters a register of its own before any arithmetic, and the channel
+word goes straight into the operand registers of the generator's
+multipliers. Reads are placed ahead in the item pipeline, so they add no
+cycles to a run.
+
+The generator reads the weights in all three passes of a run that uses
+them (an adaptive training run or a re-steer of adaptive weights), and it
+holds the solver's publication of that beam with ``gen_hold``. The solver
+registers ``gen_hold`` and publishes a beam's new result only in a cycle in
+which its copy is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``gen_h_rd_en``, ``gen_h_rd_beam``, ``gen_h_rd_elem``
+     - 1, 2, 5
+     - read of the channel vector, in the sum pass only
+   * - ``gen_h_rd_data``
+     - 48
+     - ``{Q, I}`` of ``h``, from the correlator's register
+   * - ``gen_w_rd_en``, ``gen_w_rd_beam``, ``gen_w_rd_elem``
+     - 1, 2, 5
+     - read of the published weights
+   * - ``gen_w_rd_data``
+     - 48
+     - ``{Q, I}`` of ``w``, from the solver's register
+   * - ``gen_hold``
+     - 1 per beam
+     - from the run's first cycle until the cycle after its
+       last weight read, or the cycle after an abort or a control-plane
+       reset. The first read comes five cycles after the rise.
+   * - ``lag_wr_en``, ``lag_wr_beam``, ``lag_wr_elem``, ``lag_wr_tap``
+     - 1, 2, 5, 3
+     - write of one Lagrange tap to the correlator's copy, in the same cycle
+       as the bank write of the coefficient that uses it
+   * - ``lag_wr_data``
+     - 18
+     - the tap, Q2.16
 
 Navigation signals
 ------------------
@@ -650,6 +707,16 @@ Training correlator
   windows".
 - ``treq_ready`` is low only during ``RESET.CTL``. Every request is judged
   in the cycle it is taken, so none waits.
+- The lane keeps the request's ``T0`` as it came and subtracts its lead of
+  10 behind that register, because the request passes the top level's
+  multiplexer and the judgement before it and has no time left for a 64-bit
+  subtract.
+- ``lsbf_corr_taps`` holds the correlator's copy of the Lagrange taps. It
+  writes each tap in the cycle ``lag_wr_en`` carries it, and ``rst_n`` and
+  ``ctl_rst`` load the taps of zero delay. A lane latches its beam's taps
+  when its window opens.
+- The channel vectors stay in the lanes. Each read port selects one element
+  of one beam into its own data register.
 - The lane needs the NCO phases, ``nco_phase`` (32 bits per beam, the phase
   of the sample presented in this cycle, as ``lsbf_nco`` gives it on
   ``phase_now``) to form ``theta_ref``.
@@ -695,23 +762,38 @@ Weight solver
   units, as the interface specification defines them, with no exponent.
 - A ``res_valid`` for a beam whose previous result is still being solved
   is ignored, and the solver's checker flags it.
-- ``w_flat`` and ``w_exp`` of a beam take their new values at the clock edge
-  that raises ``sol_valid``, so they are final while ``sol_valid`` is high,
-  and they are zero on a fallback.
-- The solver samples ``cfg_load`` and ``cfg_q_thresh`` in the cycle of the
-  beam's ``res_valid``.
+- The current weights and ``w_exp`` of a beam take their new values at the
+  clock edge that raises ``sol_valid``, so they are current while
+  ``sol_valid`` is high, and they are zero on a fallback.
+- ``res_valid``, ``res_beam`` and the reported beam's ``snap_energy`` are
+  registered on entry. The solver samples ``cfg_load``, ``cfg_q_thresh``,
+  ``h_exp`` and ``e_ref`` in the cycle after the beam's ``res_valid``.
+- On taking a result the solver copies the beam's channel vector through
+  ``sol_h_rd_*``, one element a cycle and one beam after the other. The copy
+  of four beams at 32 elements ends long before the first triangle, and the
+  checker asserts that no solve starts on a beam whose copy is running.
+- A finished beam's working vector is its back buffer. It is not written
+  again until the beam's busy bit clears, and only the publication clears
+  it. ``gen_hold`` is registered on entry, and the lowest finished beam whose
+  registered hold is low is published: its weights are copied into the
+  current weights, and ``sol_valid`` rises in the next cycle. The entry
+  register and the publication each add a cycle to the path of a result.
 - The snapshot read port is used one row at a time, at most one request in
   a cycle, and the solver never holds it for consecutive cycles of one beam.
 
 Coefficient generator
 ~~~~~~~~~~~~~~~~~~~~~
 
-- The generator needs no ``master_sel``: the coefficient bank writes the
-  bank that is not master, and the generator only writes a free shadow.
+- The generator takes ``master_sel`` only to name the written bank on its
+  port. The master bank of a beam cannot change while the generator holds
+  its free shadow, so the bank is registered with every write.
 - ``w_exp`` and ``h_exp`` enter only through common scale and are not used.
-- ``lag_taps`` are updated as each run writes the coefficients, not at a
-  window's start. The correlator should latch them when a window opens if
-  it needs them fixed for the window.
+- The correlator's tap copy is updated as each run writes the coefficients,
+  not at a window's start. The correlator should latch the taps when a
+  window opens if it needs them fixed for the window.
+- A write on the port in the first cycle of a control-plane reset was
+  registered before the reset and completes. The shadow is still held in
+  that cycle.
 - ``gen_busy`` is high for the whole run, from the cycle after the request
   is taken to the ready mark, not only while coefficients are written.
   ``gen_claim`` adds the cycle in which the request is taken, so that the

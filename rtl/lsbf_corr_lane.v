@@ -37,7 +37,7 @@ module lsbf_corr_lane #(
     output wire                                                       row_wr_en,
     output wire [                               `LSBF_SNAP_IDX_W-1:0] row_wr_index,
     output wire [                            `LSBF_CPLX_W*N_ELEM-1:0] row_wr_data,
-    output wire [                       `LSBF_MANT_CPLX_W*N_ELEM-1:0] h_flat,
+    output wire [                       `LSBF_MANT_CPLX_W*N_ELEM-1:0] h_vec,
     output wire [                                    `LSBF_EXP_W-1:0] h_exp,
     output wire [                                   `LSBF_EREF_W-1:0] e_ref,
     output wire [                                  `LSBF_SNAPE_W-1:0] snap_energy,
@@ -110,8 +110,11 @@ module lsbf_corr_lane #(
   reg [PHI_W-1:0] phi_meas1_reg;
 
   wire in_seq = state_reg == ST_SEQ1 || state_reg == ST_SEQ2;
-  wire tag_match = state_reg == ST_ARM1 && x_ts == start_tag_reg;
-  wire tag_passed = state_reg == ST_ARM1 && !tag_hold && x_ts > start_tag_reg;
+  // Keep the request's start tag as it came and subtract the lead behind the
+  // register, because the request path from the register block has no slack
+  wire [TS_W-1:0] arm_tag = start_tag_reg - LEAD;
+  wire tag_match = state_reg == ST_ARM1 && x_ts == arm_tag;
+  wire tag_passed = state_reg == ST_ARM1 && !tag_hold && x_ts > arm_tag;
   wire gap_end = state_reg == ST_ARM2 && gap_reg == {SPACING_W{1'b0}};
 
   // Count positions within a sequence, in signed offsets from its start
@@ -128,7 +131,7 @@ module lsbf_corr_lane #(
   // Latch the window settings
   always @(posedge clk) begin
     if (open) begin
-      start_tag_reg <= open_start - LEAD;
+      start_tag_reg <= open_start;
       len_reg       <= open_len;
       stride_reg    <= open_stride;
       spacing_reg   <= open_spacing;
@@ -482,7 +485,7 @@ module lsbf_corr_lane #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Hold the results
-  reg [MANT_CPLX_W*N_ELEM-1:0] h_flat_reg;
+  reg [MANT_CPLX_W*N_ELEM-1:0] h_vec_reg;
   reg [EXP_W-1:0] h_exp_reg;
   reg [EREF_W-1:0] e_ref_reg;
   reg [SNAPE_W-1:0] snap_energy_reg;
@@ -499,7 +502,7 @@ module lsbf_corr_lane #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      h_flat_reg      <= {(MANT_CPLX_W * N_ELEM) {1'b0}};
+      h_vec_reg       <= {(MANT_CPLX_W * N_ELEM) {1'b0}};
       h_exp_reg       <= {EXP_W{1'b0}};
       e_ref_reg       <= {EREF_W{1'b0}};
       snap_energy_reg <= {SNAPE_W{1'b0}};
@@ -511,7 +514,7 @@ module lsbf_corr_lane #(
       peak_detect_reg <= 1'b0;
       peak_first_reg  <= {LAG_W{1'b0}};
     end else begin
-      if (h_wr_en) h_flat_reg[h_wr_elem*MANT_CPLX_W+:MANT_CPLX_W] <= h_wr_data;
+      if (h_wr_en) h_vec_reg[h_wr_elem*MANT_CPLX_W+:MANT_CPLX_W] <= h_wr_data;
       if (elem_done) h_exp_reg <= elem_h_exp;
       if (eref_due) e_ref_reg <= train_sum_reg[ESUM_W-1:0] * len_reg;
       if (snap_done) snap_energy_reg <= snap_energy_value;
@@ -580,7 +583,7 @@ module lsbf_corr_lane #(
 
   assign res_done    = res_done_reg;
   assign meas_done   = meas_done_reg;
-  assign h_flat      = h_flat_reg;
+  assign h_vec       = h_vec_reg;
   assign h_exp       = h_exp_reg;
   assign e_ref       = e_ref_reg;
   assign snap_energy = snap_energy_reg;

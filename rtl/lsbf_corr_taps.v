@@ -1,8 +1,8 @@
-// Generator Lagrange taps for the correlator
+// Correlator copy of the Lagrange taps
 
 `include "lsbf_defs.vh"
 
-module lsbf_coef_gen_lag #(
+module lsbf_corr_taps #(
     parameter N_ELEM = 16,
     parameter N_BEAM = 4,
     parameter N_TAP  = 3
@@ -10,18 +10,18 @@ module lsbf_coef_gen_lag #(
     input  wire                                        clk,
     input  wire                                        rst_n,
     input  wire                                        ctl_rst,
-    input  wire                                        write,
-    input  wire [                                 1:0] beam,
-    input  wire [                                 4:0] elem,
-    input  wire [                                 2:0] tap,
-    input  wire [                    `LSBF_LTAP_W-1:0] value,
-    output wire [`LSBF_LTAP_W*N_BEAM*N_ELEM*N_TAP-1:0] lag_taps
+    input  wire                                        lag_wr_en,
+    input  wire [                                 1:0] lag_wr_beam,
+    input  wire [                                 4:0] lag_wr_elem,
+    input  wire [                                 2:0] lag_wr_tap,
+    input  wire [                    `LSBF_LTAP_W-1:0] lag_wr_data,
+    output wire [`LSBF_LTAP_W*N_BEAM*N_ELEM*N_TAP-1:0] taps
 );
 
   localparam LTAP_W = `LSBF_LTAP_W;
-  localparam LAG_ENTRY_N = N_BEAM * N_ELEM * N_TAP;
+  localparam ENTRIES = N_BEAM * N_ELEM * N_TAP;
 
-  // Tap of zero element delay, as the pipeline computes it
+  // Tap of zero element delay, rounded as the generator's pipeline rounds it
   // Evaluated at elaboration only, in integer widths.
   /* verilator lint_off WIDTHEXPAND */
   function integer zero_tap;
@@ -55,26 +55,27 @@ module lsbf_coef_gen_lag #(
 
   genvar entry;
 
-  // Lagrange taps of every beam, zero delay until the first run
+  // Write each tap in the cycle the generator's stream carries it
   generate
-    for (entry = 0; entry < LAG_ENTRY_N; entry = entry + 1) begin : g_lag
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_tap
       localparam TAP = entry % N_TAP;
       localparam ELEM = (entry / N_TAP) % N_ELEM;
       localparam BEAM = entry / (N_TAP * N_ELEM);
       localparam integer ZERO_INT = zero_tap(TAP);
       localparam [LTAP_W-1:0] ZERO = ZERO_INT[LTAP_W-1:0];
 
-      reg [LTAP_W-1:0] lag_reg;
+      reg [LTAP_W-1:0] tap_reg;
 
       always @(posedge clk) begin
         if (!rst_n || ctl_rst) begin
-          lag_reg <= ZERO;
-        end else if (write && beam == BEAM[1:0] && elem == ELEM[4:0] && tap == TAP[2:0]) begin
-          lag_reg <= value;
+          tap_reg <= ZERO;
+        end else if (lag_wr_en && lag_wr_beam == BEAM[1:0] && lag_wr_elem == ELEM[4:0] &&
+                     lag_wr_tap == TAP[2:0]) begin
+          tap_reg <= lag_wr_data;
         end
       end
 
-      assign lag_taps[entry*LTAP_W+:LTAP_W] = lag_reg;
+      assign taps[entry*LTAP_W+:LTAP_W] = tap_reg;
     end
   endgenerate
 
