@@ -248,7 +248,8 @@ module tb_coef_gen;
           `LSBF_FIELD_COEF: begin
             shift_written = -1;
             $fdisplay(log_fd, "WR %0d %0d %0d %0d %0d %0d", cycle, gen_wr_beam, gen_wr_elem,
-                      gen_wr_tap, $signed(gen_wr_data[17:0]), $signed(gen_wr_data[35:18]));
+                      gen_wr_tap, int'($signed(gen_wr_data[17:0])),
+                      int'($signed(gen_wr_data[35:18])));
           end
           `LSBF_FIELD_SHIFT: shift_written = int'(gen_wr_data[4:0]);
           `LSBF_FIELD_TXG: begin
@@ -402,8 +403,8 @@ module tb_coef_gen;
     while (hold_seen[b]) @(negedge clk);
     w_published[b*N_ELEM*48+:N_ELEM*48] = w_flat[b*N_ELEM*48+:N_ELEM*48];
     for (int e = 0; e < N_ELEM; e++) begin
-      $fdisplay(log_fd, "W %0d %0d %0d %0d", b, e, $signed(w_flat[(b*N_ELEM+e)*48+:24]),
-                $signed(w_flat[(b*N_ELEM+e)*48+24+:24]));
+      $fdisplay(log_fd, "W %0d %0d %0d %0d", b, e, int'($signed(w_flat[(b*N_ELEM+e)*48+:24])),
+                int'($signed(w_flat[(b*N_ELEM+e)*48+24+:24])));
     end
     theta_ref[32*b+:32] = $urandom();
     phi_meas1[16*b+:16] = 16'($urandom());
