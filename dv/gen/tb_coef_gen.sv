@@ -165,8 +165,10 @@ module tb_coef_gen;
           $error("write to beam %0d whose shadow is not free", gen_wr_beam);
           errors++;
         end
+        // Cast each signed field to int before printing it. Verilator prints a signed part
+        // select with the bits above it, so a positive field would read far out of range.
         $fdisplay(log_fd, "WR %0d %0d %0d %0d %0d %0d", cycle, gen_wr_beam, gen_wr_elem,
-                  gen_wr_tap, $signed(gen_wr_data[17:0]), $signed(gen_wr_data[35:18]));
+                  gen_wr_tap, int'($signed(gen_wr_data[17:0])), int'($signed(gen_wr_data[35:18])));
       end
       if (gen_shift_wr_en) begin
         $fdisplay(log_fd, "SH %0d %0d %0d %0d %0d", cycle, gen_wr_beam, gen_shift_data,
@@ -192,7 +194,7 @@ module tb_coef_gen;
     for (int e = 0; e < N_ELEM; e++) begin
       for (int k = 0; k < N_TAP; k++) begin
         $fdisplay(log_fd, "LAG %0d %0d %0d %0d %0d", cycle, b, e, k,
-                  $signed(lag_taps[((b*N_ELEM+e)*N_TAP+k)*18+:18]));
+                  int'($signed(lag_taps[((b*N_ELEM+e)*N_TAP+k)*18+:18])));
       end
     end
   endtask

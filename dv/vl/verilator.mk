@@ -6,7 +6,7 @@ VL_PARALLEL ?= 2
 VL_OPT ?= -O1
 VL_RINIT = +verilator+rand+reset+2
 
-.PHONY: coverage verilate vl-test vl-coverage vl-all vl-past-repro vl-nba-repro
+.PHONY: coverage verilate vl-test vl-coverage vl-all vl-past-repro vl-nba-repro vl-signed-repro
 
 # Line and branch coverage of the RTL and the cover points, on the tests of dv/vl/coverage.list.
 # Fails below 90% of the lines or branches, on a cover point not hit, a failed build or test.
@@ -46,3 +46,10 @@ vl-nba-repro:
 	verilator --binary --timing --assert -Wno-fatal -j $(VL_JOBS) --top-module nba_resume \
 	  --Mdir $(VL_BUILD)/nba_resume dv/vl/nba_resume.sv
 	$(VL_BUILD)/nba_resume/Vnba_resume
+
+# Reduced case of the signed part select that prints with the bits above it, fails while Verilator has it
+vl-signed-repro:
+	mkdir -p $(VL_BUILD)
+	verilator --binary --timing --assert -Wno-fatal -j $(VL_JOBS) --top-module signed_display \
+	  --Mdir $(VL_BUILD)/signed_display dv/vl/signed_display.sv
+	$(VL_BUILD)/signed_display/Vsigned_display +verilator+error+limit+100
