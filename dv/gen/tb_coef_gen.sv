@@ -247,6 +247,9 @@ module tb_coef_gen;
         case (gen_wr_field)
           `LSBF_FIELD_COEF: begin
             shift_written = -1;
+
+            // Cast each signed field to int before printing it. Verilator prints a signed part
+            // select with the bits above it, so a positive field would read far out of range.
             $fdisplay(log_fd, "WR %0d %0d %0d %0d %0d %0d", cycle, gen_wr_beam, gen_wr_elem,
                       gen_wr_tap, int'($signed(gen_wr_data[17:0])),
                       int'($signed(gen_wr_data[35:18])));
@@ -285,7 +288,7 @@ module tb_coef_gen;
   task automatic dump_taps(input int b);
     for (int e = 0; e < N_ELEM; e++) begin
       for (int k = 0; k < N_TAP; k++) begin
-        $fdisplay(log_fd, "LAG %0d %0d %0d %0d %0d", cycle, b, e, k, lag_copy[b][e][k]);
+        $fdisplay(log_fd, "LAG %0d %0d %0d %0d %0d", cycle, b, e, k, int'(lag_copy[b][e][k]));
       end
     end
   endtask
