@@ -42,7 +42,7 @@ UNITS = {
                ["lsbf_solver_engine.v", "lsbf_solver_solve.v", "lsbf_solver_setup.v",
                 "lsbf_solver_scale.v", "lsbf_solver_final.v", "lsbf_solver_gain.v", "lsbf_recip.v",
                 "lsbf_cordic_replay.v", "lsbf_solver_lane.v", "lsbf_solver_divide.v"]),
-    "generator": (["lsbf_coef_gen_req.v", "lsbf_coef_gen.v", "lsbf_coef_gen_lag.v"],
+    "generator": (["lsbf_coef_gen_req.v", "lsbf_coef_gen.v"],
                   ["lsbf_coef_gen_scale.v", "lsbf_coef_gen_txg.v", "lsbf_coef_gen_geom.v",
                    "lsbf_lagrange.v", "lsbf_coef_gen_mul.v", "lsbf_coef_gen_chan.v"]),
     "transmit": (["lsbf_tx_input.v"], ["lsbf_tx_rotator.v", "lsbf_tx_element.v", "lsbf_spreader.v",

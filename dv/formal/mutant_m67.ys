@@ -2,12 +2,12 @@
 # make mutants lays out the folder: gold/ holds the RTL, rtl/ the faulty copy
 
 # Read both designs
-read_verilog -sv -Igold gold/lsbf_delay.v gold/lsbf_cordic.v gold/lsbf_coef_gen_mul.v gold/lsbf_lagrange.v gold/lsbf_coef_gen_req.v gold/lsbf_coef_gen_lag.v gold/lsbf_coef_gen_chan.v gold/lsbf_coef_gen_scale.v gold/lsbf_coef_gen_txg.v gold/lsbf_coef_gen_geom.v gold/lsbf_coef_gen.v
+read_verilog -sv -Igold gold/lsbf_delay.v gold/lsbf_cordic.v gold/lsbf_coef_gen_mul.v gold/lsbf_lagrange.v gold/lsbf_coef_gen_req.v gold/lsbf_coef_gen_chan.v gold/lsbf_coef_gen_scale.v gold/lsbf_coef_gen_txg.v gold/lsbf_coef_gen_geom.v gold/lsbf_coef_gen.v
 chparam -set N_ELEM 4 -set N_BEAM 1 -set N_TAP 1 lsbf_coef_gen
 prep -flatten -top lsbf_coef_gen
 rename lsbf_coef_gen gold
 design -stash gold
-read_verilog -sv -Irtl rtl/lsbf_delay.v rtl/lsbf_cordic.v rtl/lsbf_coef_gen_mul.v rtl/lsbf_lagrange.v rtl/lsbf_coef_gen_req.v rtl/lsbf_coef_gen_lag.v rtl/lsbf_coef_gen_chan.v rtl/lsbf_coef_gen_scale.v rtl/lsbf_coef_gen_txg.v rtl/lsbf_coef_gen_geom.v rtl/lsbf_coef_gen.v
+read_verilog -sv -Irtl rtl/lsbf_delay.v rtl/lsbf_cordic.v rtl/lsbf_coef_gen_mul.v rtl/lsbf_lagrange.v rtl/lsbf_coef_gen_req.v rtl/lsbf_coef_gen_chan.v rtl/lsbf_coef_gen_scale.v rtl/lsbf_coef_gen_txg.v rtl/lsbf_coef_gen_geom.v rtl/lsbf_coef_gen.v
 chparam -set N_ELEM 4 -set N_BEAM 1 -set N_TAP 1 lsbf_coef_gen
 prep -flatten -top lsbf_coef_gen
 rename lsbf_coef_gen gate
