@@ -135,13 +135,20 @@ module lsbf_coef_gen_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) ctl_rst |=> gen_busy == '0);
 
   // Read weights only under a hold that was already high in the cycle before
+  logic [N_BEAM-1:0] hold_q;
+  logic [1:0] w_rd_beam_q;
+
+  always_ff @(posedge clk) begin
+    hold_q <= gen_hold;
+    w_rd_beam_q <= gen_w_rd_beam;
+  end
+
   a_read_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gen_w_rd_en |-> gen_hold[gen_w_rd_beam] && $past(gen_hold[gen_w_rd_beam]));
+      gen_w_rd_en |-> gen_hold[gen_w_rd_beam] && hold_q[gen_w_rd_beam]);
 
   a_hold_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gen_w_rd_en |=> gen_hold[$past(gen_w_rd_beam)]);
+  assert property (@(posedge clk) disable iff (!rst_n) gen_w_rd_en |=> gen_hold[w_rd_beam_q]);
 
   a_hold_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gen_hold));
