@@ -32,6 +32,16 @@ COUNT_WINDOW = L_RX + 2
 # from E + STATUS_LAG, with the status enable of cycle E + 1.
 STATUS_LAG = 2
 
+# The control-plane reset reaches the queue and the queued marks through the
+# apply's register stage, this many cycles after the cycle that starts it, so
+# an apply of that cycle still completes with its flip and guard.
+CTL_QUEUE_LAG = 1
+
+# A hardware source loads its request register in the cycle before the request
+# is first seen, with the epoch it planned in. When the sequencer log does not
+# carry that epoch, the model takes the epoch of that cycle.
+REQ_PLAN_LAG = 1
+
 # Receive saturation events of the sample presented in cycle p: ingest
 # rounding in p + RX_SAT_INGEST, beam output stage in p + RX_SAT_OUTPUT
 RX_SAT_INGEST = 5
@@ -75,6 +85,7 @@ REASON_LATE = 1
 REASON_FULL = 2
 REASON_SWAP = 3
 REASON_INVALID = 4
+REASON_STALE = 5
 
 # Shadow states
 FREE = 0
@@ -97,6 +108,7 @@ REASON_IRQ = {
     REASON_FULL: IRQ_QFULL,
     REASON_SWAP: IRQ_SWAP_REFUSED,
     REASON_INVALID: IRQ_CMD_INVALID,
+    REASON_STALE: IRQ_CANCEL,
 }
 
 # Global register offsets
@@ -446,12 +458,14 @@ class Sequencer:
                 return True
         return False
 
-    def judge(self, cmd, now, shadow, count=None):
+    def judge(self, cmd, now, shadow, count=None, stale=False):
         """Return the refusal reason (REASON_NONE when accepted)."""
         if count is None:
             count = len(self.queue)
         if cmd.immediate:
             cmd.ts = now + D_MIN
+        if stale:
+            return REASON_STALE
         if self.invalid(cmd):
             return REASON_INVALID
         if cmd.ts < now + D_MIN:
@@ -987,6 +1001,7 @@ class ControlModel:
 
         # Time base
         self.now = 0
+        self.epoch = 0
         self.arm = False
         self.load_frame = None
         self.load_cycle = None
@@ -999,6 +1014,7 @@ class ControlModel:
         self.tx_end = start + RST_LEN
         self.ctl_end = start
         self.ctl_start = None
+        self.ctl_cancel = None
 
         # Sequencer and beam state
         self.sequencer = Sequencer(n_beam)
@@ -1032,6 +1048,8 @@ class ControlModel:
         # What the datapath and the interrupt pass need
         self.interrupts = InterruptModel(start, stop)
         self.now_trace = np.zeros(stop - start + 1, dtype=np.uint64)
+        self.epoch_trace = np.zeros(stop - start + 1, dtype=np.uint8)
+        self.stale_refusals = []
         self.rx_resets = [start]
         self.count_clears = [start]
         self.settings = {name: [] for name in
@@ -1254,6 +1272,7 @@ class ControlModel:
             if bits & 4 and not self.in_reset(self.ctl_end, cycle):
                 self.ctl_end = cycle + RST_LEN
                 self.ctl_start = cycle
+                self.ctl_cancel = cycle + CTL_QUEUE_LAG
         elif name == "CMD":
             if bits & 1:
                 self.arm = True
@@ -1566,7 +1585,9 @@ class ControlModel:
             arg1=self.cmd_arg1,
         )
         now = int(self.now)
-        reason = self.sequencer.judge(cmd, now, self.shadow, count)
+
+        # Stamp an uncontested push with the epoch of its own judgement
+        reason = self.sequencer.judge(cmd, now, self.shadow, count, stale=False)
         self.push_resp[event.cycle] = OKAY if reason == REASON_NONE else SLVERR
         self.unknown_push.append((cycle - 1, event.cycle))
         self.status_set(self.last_ins_now, cycle, now)
@@ -1576,11 +1597,7 @@ class ControlModel:
             self.auto.check_response(cycle, SRC_SW, reason)
         self.status_set(self.seq_outcome, cycle, int(refused) << 8 | reason << 9)
         if refused:
-            self.hw_event(REASON_IRQ[reason], cycle)
-            if reason == REASON_LATE:
-                self.status_set(self.late_ts, cycle, cmd.ts)
-                self.status_set(self.late_cmd, cycle, cmd.kind | cmd.beam << 4
-                                | int(cmd.immediate) << 8 | cmd.source << 16)
+            self.refuse(cmd, reason, cycle)
             return None
         self.sequencer.insert(cmd)
         if cmd.kind == KIND_SWAP:
@@ -1589,21 +1606,42 @@ class ControlModel:
                     self.later(cycle + 1, self._set_shadow(beam, QUEUED))
         return cmd
 
+    def request_epoch(self, take, cycle):
+        """Epoch stamped on a hardware request taken in this cycle."""
+        if len(take) > 7:
+            return take[7] & 1
+
+        # Walk back over the cycles that a source of higher priority won
+        first = cycle
+        while first - 1 >= self.start and any(
+                other[0] < take[0] for other in self.auto.log.takes.get(first - 1, [])):
+            first -= 1
+        planned = max(self.start, first - REQ_PLAN_LAG)
+        return int(self.epoch_trace[planned - self.start])
+
+    def refuse(self, cmd, reason, cycle):
+        self.hw_event(REASON_IRQ[reason], cycle)
+        if reason == REASON_LATE:
+            self.status_set(self.late_ts, cycle, cmd.ts)
+            self.status_set(self.late_cmd, cycle, cmd.kind | cmd.beam << 4
+                            | int(cmd.immediate) << 8 | cmd.source << 16)
+        elif reason == REASON_STALE:
+            self.stale_refusals.append((cycle, cmd))
+            self.cancel_total = min(COUNT_MAX, self.cancel_total + 1)
+            self.status_set(self.cancel_cnt, cycle, self.cancel_total)
+
     def judge_hw(self, take, cycle, count):
         """Judge a command of the scheduler or tracker taken in this cycle."""
-        source, kind, beam, immediate, ts, arg0, arg1 = take
+        source, kind, beam, immediate, ts, arg0, arg1 = take[:7]
         cmd = Command(ts=ts, kind=kind, beam=beam, immediate=bool(immediate), arg0=arg0,
                       arg1=arg1, source=source)
         now = int(self.now)
-        reason = self.sequencer.judge(cmd, now, self.shadow, count)
+        stale = self.request_epoch(take, cycle) != self.epoch
+        reason = self.sequencer.judge(cmd, now, self.shadow, count, stale)
         self.auto.check_response(cycle, source, reason)
         self.auto.hw_commands.append((cycle, now, cmd, reason))
         if reason != REASON_NONE:
-            self.hw_event(REASON_IRQ[reason], cycle)
-            if reason == REASON_LATE:
-                self.status_set(self.late_ts, cycle, cmd.ts)
-                self.status_set(self.late_cmd, cycle, cmd.kind | cmd.beam << 4
-                                | int(cmd.immediate) << 8 | cmd.source << 16)
+            self.refuse(cmd, reason, cycle)
             return None
         self.sequencer.insert(cmd)
         if cmd.kind == KIND_SWAP:
@@ -1779,10 +1817,12 @@ class ControlModel:
                 now = 0
             elif self.load_cycle == cycle:
                 now = (self.load_value + D_LOAD) & 0xFFFFFFFFFFFFFFFF
+                self.epoch ^= 1
             else:
                 now = (now + 1) & 0xFFFFFFFFFFFFFFFF
             self.now = now
             self.now_trace[cycle - self.start] = now
+            self.epoch_trace[cycle - self.start] = self.epoch
 
             # Judge this cycle's write on the state before the edge
             writes = self.writes_at.get(cycle, [])
@@ -1830,7 +1870,7 @@ class ControlModel:
                 inserted = self.judge_push(push, cycle, count)
             if not self.applies_blocked(cycle) and not load_now:
                 self.apply_due(cycle)
-            if self.ctl_start == cycle:
+            if self.ctl_cancel == cycle:
                 self.cancel_queue(cycle, inserted, FREE)
             queued = len(self.sequencer.queue)
             if queued != self.seq_count.last():

@@ -500,6 +500,144 @@ def test_shadow_state_table():
     assert judged_b
 
 
+def test_stale_is_judged_first():
+    seq = m.Sequencer(2)
+    shadow = [m.FREE, m.FREE]
+    now = 1000
+    assert seq.judge(m.Command(now + 5, 3), now, shadow, stale=True) == m.REASON_STALE
+    assert seq.judge(m.Command(now, m.KIND_SWAP, arg0=1), now, shadow, stale=True) == m.REASON_STALE
+    assert seq.judge(m.Command(now + 30, m.KIND_NCO), now, shadow, stale=True) == m.REASON_STALE
+    assert m.REASON_IRQ[m.REASON_STALE] == m.IRQ_CANCEL
+
+
+class HardwareSources:
+    """Stands in for the automatic-mode log: sequencer takes by cycle and their outcomes."""
+
+    def __init__(self, takes):
+        self.log = type("Takes", (), {"takes": takes})()
+        self.responses = {}
+        self.hw_commands = []
+
+    def takes_at(self, cycle):
+        return self.log.takes.get(cycle, [])
+
+    def check_response(self, cycle, source, reason):
+        self.responses[cycle] = (source, reason)
+
+
+def load_stim(frame, cycles=400):
+    params = m.Params(n_elem=2, n_beam=2, n_tap=1)
+    stim = m.Stimulus(params, cycles)
+    stim.write(30, 0x038, 0x2000)
+    stim.write(34, 0x018, 1)
+    stim.frame(frame)
+    return params, stim
+
+
+def control_with_takes(params, stim, takes):
+    log = stim.log()
+    control = m.ControlModel(params, 0, log.end, log.events)
+    control.auto = HardwareSources(takes)
+    control.run()
+    return control
+
+
+def test_epoch_toggles_in_the_load_cycle():
+    params, stim = load_stim(100)
+    stim.write(200, 0x018, 1)
+    stim.frame(250)
+    control = control_with_takes(params, stim, {})
+    loaded = 100 + m.D_LOAD
+    assert control.epoch_trace[0] == 0
+    assert control.epoch_trace[loaded - 1] == 0
+    assert control.epoch_trace[loaded] == 1
+    assert control.now_trace[loaded] == 0x2000 + m.D_LOAD
+    assert control.epoch_trace[250 + m.D_LOAD - 1] == 1
+    assert control.epoch_trace[250 + m.D_LOAD] == 0
+
+
+def test_stale_hardware_commands_are_cancelled():
+    params, stim = load_stim(100)
+    loaded = 100 + m.D_LOAD
+    tracker = 2
+    handover = 1
+    far = 0x2000 + 900
+
+    # Raised before the load and taken in it, taken after it, raised behind the scheduler
+    takes = {
+        loaded: [(tracker, m.KIND_NCO, 0, 0, far, 5, 0)],
+        loaded + 4: [(tracker, m.KIND_NCO, 1, 0, far, 6, 0)],
+        loaded + 10: [(tracker, m.KIND_NCO, 0, 0, far + 1, 7, 0, 0)],
+        loaded + 20: [(handover, m.KIND_MAP, 0, 1, 0, m.MAP_RESET, 0)],
+        loaded + 21: [(handover, m.KIND_MAP, 0, 1, 0, m.MAP_RESET, 0)],
+        loaded + 22: [(tracker, m.KIND_NCO, 1, 0, far + 2, 8, 0)],
+    }
+    stim.read(loaded + 40, 0x088)
+    stim.read(loaded + 42, 0x020)
+    control = control_with_takes(params, stim, takes)
+    outcome = control.auto.responses
+    assert outcome[loaded] == (tracker, m.REASON_STALE)
+    assert outcome[loaded + 4] == (tracker, m.REASON_NONE)
+    assert outcome[loaded + 10] == (tracker, m.REASON_STALE)
+    assert outcome[loaded + 20] == (handover, m.REASON_NONE)
+    assert outcome[loaded + 22] == (tracker, m.REASON_NONE)
+    assert [cycle for cycle, _ in control.stale_refusals] == [loaded, loaded + 10]
+    assert control.cancel_cnt.get(loaded + m.STATUS_LAG) == 1
+    assert control.cancel_cnt.get(loaded + 10 + m.STATUS_LAG) == 2
+    assert [e.arg0 for e in control.sequencer.queue] == [6, 8]
+    control.interrupts.run()
+    assert control.interrupts.status_concrete(loaded + 40) >> m.IRQ_CANCEL & 1
+    assert not control.interrupts.status_concrete(loaded + 40) >> m.IRQ_LATE & 1
+
+
+def test_stale_request_waits_behind_the_scheduler():
+    params, stim = load_stim(100)
+    loaded = 100 + m.D_LOAD
+    takes = {
+        loaded - 1: [(1, m.KIND_MAP, 0, 1, 0, m.MAP_RESET, 0)],
+        loaded: [(1, m.KIND_MAP, 0, 1, 0, m.MAP_RESET, 0)],
+        loaded + 1: [(2, m.KIND_NCO, 0, 0, 0x2000 + 900, 5, 0)],
+    }
+    control = control_with_takes(params, stim, takes)
+    assert control.auto.responses[loaded - 1] == (1, m.REASON_NONE)
+    assert control.auto.responses[loaded] == (1, m.REASON_STALE)
+    assert control.auto.responses[loaded + 1] == (2, m.REASON_STALE)
+
+
+def ctl_reset_stim(offset):
+    """A swap and a map change of one timestamp, and a control-plane reset near their apply."""
+    params = m.Params(n_elem=2, n_beam=2, n_tap=1)
+    stim = m.Stimulus(params, 600)
+    stim.samples(20, np.full((570, 2), 1000), np.zeros((570, 2)))
+    stim.write(30, coef_addr(1, 0, 0, 0), 1 << 16)
+    stim.write(32, SHADOW_CTRL, 1)
+    t = 300
+    push(stim, 40, m.KIND_SWAP, arg0=1, ts=t)
+    push(stim, 60, m.KIND_MAP, arg0=0b0001 | 0b11 << 8, ts=t)
+    applied = t - m.A
+    stim.write(applied + offset, 0x014, 4)
+    stim.read(applied + 30, SHADOW_STATE)
+    stim.read(applied + m.GUARD_LEN + 10, SHADOW_STATE)
+    stim.read(applied + m.GUARD_LEN + 12, 0x088)
+    return stim, t, applied
+
+
+def test_control_reset_meets_the_apply_stage():
+    for offset in range(-3, 3):
+        stim, t, applied = ctl_reset_stim(offset)
+        log = run(stim)
+        lands = offset + m.CTL_QUEUE_LAG >= 0
+        port0 = {int(tag): int(tid) & 0xFF for tag, p, tid in zip(
+            log.outputs["tuser"], log.outputs["port"], log.outputs["tid"]) if p == 0}
+        state = read_at(log, applied + 30).data
+        assert port0[t - 1] == 0
+        assert port0[t] == (1 if lands else 0), offset
+        assert state >> 16 & 1 == int(lands), offset
+        assert state & 3 == (m.GUARD if lands else m.FREE), offset
+        assert read_at(log, applied + m.GUARD_LEN + 10).data & 3 == m.FREE
+        assert read_at(log, applied + m.GUARD_LEN + 12).data == (0 if lands else 2), offset
+
+
 def test_timestamp_load():
     params = m.Params(n_elem=2, n_beam=1, n_tap=1)
     stim = m.Stimulus(params, 400)
