@@ -603,6 +603,7 @@ module tb_lsbf #(
   `include "tests/tx_tests.svh"
   `include "tests/nav_tests.svh"
   `include "tests/cov_tests.svh"
+  `include "tests/bnd_tests.svh"
 
   // Run the test named by +TEST
   initial begin
@@ -639,6 +640,7 @@ module tb_lsbf #(
     if (!found) run_tx_test(test_name, found);
     if (!found) run_nav_test(test_name, found);
     if (!found) run_cov_test(test_name, found);
+    if (!found) run_bnd_test(test_name, found);
     if (!found) $fatal(1, "bench: unknown test %s", test_name);
 
     // Let the pipeline drain
