@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and had only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second reading of the
 plan against the requirements added cases 14 to 19, and case 20 comes
-from a weakness that the first release listed in its known issues. The table gives each
+from a weakness that the first release listed in its known issues. A review
+of the unit boundaries added cases 21 to 24. The table gives each
 failing case, its severity, the fix in the design and the test or run that
 covers it. A finding whose test fails or is missing is also listed in the
 known issues.
@@ -199,3 +200,49 @@ known issues.
        cycle, before and among the writes, in the last write, in the ready
        mark and after it), generator testbench ``gen_abort``, the shadow
        ownership proof of ``make formal``
+   * - 21
+     - A command planned on the old time base sat in a source's output
+       register during a timestamp load and was inserted after the queue was
+       cancelled. It passed the late check by millions of cycles and applied
+       10 ms late, and a stale swap left its beam queued and blocked
+       retraining.
+     - high
+     - Each load toggles an epoch bit that travels with every copy of
+       ``now``. Every source stamps its commands with the epoch it planned
+       in, and the sequencer refuses a command of another epoch before any
+       other judgement, as stale (reason 5), with ``INT_STAT.CANCEL`` and
+       ``CANCEL_CNT``. A stale swap never queues, so its shadow stays ready
+       and is discarded.
+     - ``bnd_epoch`` (forward and backward loads, and their frame pulses,
+       in each cycle from two before to two after a tracker load, a
+       scheduler swap and a scheduler map are posted)
+   * - 22
+     - A re-steer read the solver's weights one element a cycle while a
+       retraining of the same beam finished, so the shadow took half of each
+       solution and was marked ready.
+     - high
+     - The solver writes each result into a back buffer and publishes it
+       whole only while the generator holds no weight read of that beam.
+     - ``bnd_publish`` (a retraining result in each cycle of a re-steer's
+       run, every bank judged against one solution)
+   * - 23
+     - A control-plane reset reached the bank a cycle after the sequencer
+       applied a swap. Either the queued mark was freed while the select
+       flipped, or the flip was dropped while the map change of the same
+       timestamp applied.
+     - high
+     - Beam state, banks and shadow states are outside the control-plane
+       reset, which reaches the queue and the queued marks through the
+       apply's own register stage. An apply that has left the sequencer
+       completes with its flip and guard.
+     - ``bnd_ctl_reset`` (reset in each cycle from ``T - A - 2`` to
+       ``T - A + 2`` around a swap and a map change of one timestamp)
+   * - 24
+     - The registered coefficient write port had no address for the receive
+       shift or the transmit gain, so a retrained beam kept the old shift
+       (6 dB hot) and the old transmit level.
+     - high
+     - The write port carries a field select, and the generator writes the
+       shift and the gain of a run before its ready mark.
+     - ``bnd_gen_fields`` (generated swaps from adaptive to fallback weights
+       and back, every ``m_beam`` and ``m_elem`` sample compared)

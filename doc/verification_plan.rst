@@ -330,6 +330,65 @@ from ``LAST_INS_NOW`` and the scheduler's judgement from the tag at which
 tracker one cycle later and software two cycles later. Any other order of
 the three sources fails it.
 
+Unit boundary tests
+-------------------
+
+The unit boundary tests (``dv/tests/bnd.list``) cover the review's cases 21
+to 24. The model judges a command whose epoch differs from the epoch of its
+judgement cycle as stale, before any other reason, and counts it in
+``CANCEL_CNT`` with ``INT_STAT.CANCEL``. The epoch is 0 after ``rst_n`` and
+toggles in each load cycle. A software push that meets no other source
+carries the epoch of its own judgement. A command of the scheduler or the
+tracker carries the epoch that ``cmd.txt`` logs beside it, and where the log
+has none, the epoch of the cycle before the source first requested (the
+cycle it loaded its request register). A control-plane reset reaches the
+queue one cycle after its first cycle, so an entry due in that cycle still
+applies with its flip and guard, and the queued and ready shadows go free a
+cycle later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checked
+   * - ``bnd_epoch``
+     - Automatic mode with beam 0 tracked alone. Forward and backward loads
+       whose load cycle, and in a second pass whose frame pulse, falls in
+       each cycle from two before to two after the posts of the tracker's
+       load at a multiple of 2^18, the scheduler's swap of a spare marked
+       ready, and the scheduler's map after ``INIT``. Each post is first
+       bracketed from the queue count, the shadow state or ``HO_CTRL``, and
+       the sweep spans the bracket.
+     - Every judgement against the model, every sample, ``CANCEL_CNT`` and
+       the shadow states. Every spare ends free.
+   * - ``bnd_ctl_reset``
+     - A swap of beam 0 to a bank with its own shift and transmit gain and a
+       map change with one timestamp ``T``, and a control-plane reset whose
+       first cycle is each of ``T - A - 2`` to ``T - A + 2``, twice
+     - Every ``m_beam`` and ``m_elem`` sample, the map, ``CANCEL_CNT`` and
+       the shadow states. The shadow ends free.
+   * - ``bnd_gen_fields``
+     - Four trainings of one beam with a 30 dB interferer inside its main
+       lobe, the odd ones forced to fall back by ``Q_THRESH``, each
+       generated bank swapped in with receive and transmit traffic
+     - Each bank, shift and transmit gain against the generator's rules, and
+       every ``m_beam`` and ``m_elem`` sample across each swap. At least one
+       swap must change both the receive shift and the transmit gain.
+   * - ``bnd_publish``
+     - A build of 4 elements, one beam and one tap. A re-steer request
+       placed so that its run starts in each cycle from a run length before
+       a retraining result arrives to a cycle after it, with adaptive and
+       fallback results in turn
+     - The first bank marked ready after each window against that window's
+       solution
+
+The posting cycles are not visible at the ports, so ``bnd_epoch`` measures
+each one to within a read and sweeps that range widened by two cycles each
+way. ``bnd_publish`` places its requests from a calibration run, which
+times a re-steer's run from its request and a result's arrival from its
+run's ready mark, taken from the rise of ``irq`` on ``WEIGHTS_READY``.
+
 Unit testbenches
 ----------------
 
