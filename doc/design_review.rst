@@ -223,8 +223,8 @@ known issues.
      - high
      - The solver writes each result into a back buffer and publishes it
        whole only while the generator holds no weight read of that beam.
-     - ``bnd_publish`` (a retraining result in each cycle of a re-steer's
-       run, every bank judged against one solution)
+     - ``bnd_publish_0`` to ``bnd_publish_3`` (a retraining result in each
+       cycle of a re-steer's run, every bank judged against one solution)
    * - 23
      - A control-plane reset reached the bank a cycle after the sequencer
        applied a swap. Either the queued mark was freed while the select

@@ -375,19 +375,26 @@ cycle later.
      - Each bank, shift and transmit gain against the generator's rules, and
        every ``m_beam`` and ``m_elem`` sample across each swap. At least one
        swap must change both the receive shift and the transmit gain.
-   * - ``bnd_publish``
+   * - ``bnd_publish_0`` to ``bnd_publish_3``
      - A build of 4 elements, one beam and one tap. A re-steer request
-       placed so that its run starts in each cycle from a run length before
-       a retraining result arrives to a cycle after it, with adaptive and
-       fallback results in turn
-     - The first bank marked ready after each window against that window's
+       placed so that a retraining result arrives in each cycle from six
+       before the re-steer's run to ten before its ready mark, the four
+       tests taking consecutive quarters, with adaptive and fallback results
+       in turn
+     - The first bank marked ready after each result against that result's
        solution
 
 The posting cycles are not visible at the ports, so ``bnd_epoch`` measures
 each one to within a read and sweeps that range widened by two cycles each
-way. ``bnd_publish`` places its requests from a calibration run, which
-times a re-steer's run from its request and a result's arrival from its
-run's ready mark, taken from the rise of ``irq`` on ``WEIGHTS_READY``.
+way. ``bnd_publish_0`` to ``bnd_publish_3`` place their requests from
+calibration runs, which time a re-steer's run from its request and a
+result's arrival from its run's ready mark. The solver delivers results on a
+57-cycle cadence at this build, so the frame pulses are spaced by multiples
+of 5,130 cycles and every result arrives at one offset in its frame. A ready
+mark that may precede the result is the re-steer's own, and its bank is not
+judged. The tests fail when fewer than half of their banks are judged. The
+checker judges adaptive measurements only in logs of up to 2^18 cycles,
+which is why the sweep is split.
 
 Unit testbenches
 ----------------

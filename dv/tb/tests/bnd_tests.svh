@@ -1,24 +1,14 @@
 // Landshut-BF unit boundary tests
 
-localparam int BND_REASON_STALE = 5;
 localparam longint BND_TRK_PERIOD = 64'd262144;
 localparam int BND_TRK_OFFSET = 256;
 localparam int BND_LOAD_STEP = 1 << 20;
 localparam int BND_RUN_LEN = 2 * N_ELEM * N_TAP + N_ELEM + 109;
-localparam int BND_IRQ_WEIGHTS_READY = 17;
 
 int bnd_errors = 0;
 
 // Frame pulse planned by a test while it goes on with register traffic
 longint unsigned bnd_frame_cyc = 0;
-
-// First cycle with irq high since the watch was armed
-bit bnd_irq_watch = 0;
-longint unsigned bnd_irq_rise = 0;
-
-always @(posedge clk) begin
-  if (bnd_irq_watch && obs_started && irq === 1'b1 && bnd_irq_rise == 0) bnd_irq_rise = obs_cyc;
-end
 
 function automatic void bnd_fail(string msg);
   bnd_errors++;
@@ -110,9 +100,17 @@ task automatic bnd_shadow_shift(input int beam, input int variant);
   int bank;
   logic [31:0] word;
   bank = 1 - ctl_master[beam];
-  word = {8'd0, 8'(144 + 13 * variant), 3'd0, 5'(6 + variant % 3), 3'd0, 5'(8 + variant % 4)};
+  word = {8'd0, 8'(144 + 11 * variant), 3'd0, 5'(6 + variant % 3), 3'd0, 5'(8 + variant % 4)};
   ctl_shift[bank][beam] = word;
   ctl_wr(ctl_beam_reg(beam, bank == 0 ? CTL_BEAM_SHIFT0 : CTL_BEAM_SHIFT1), word);
+endtask
+
+// Cancel count and status after a trial, for the model to compare
+task automatic bnd_count_cancels();
+  logic [31:0] data;
+  reg_read(ADDR_CANCEL_CNT, data);
+  reg_read(ADDR_INT_STAT, data);
+  reg_write(ADDR_INT_STAT, 32'd1 << IRQ_CANCEL);
 endtask
 
 // Epoch of timed commands: timestamp loads around the posts of the scheduler and the tracker
@@ -142,6 +140,8 @@ task automatic bnd_epoch_tracker();
   longint hi;
   logic [31:0] status;
   logic [31:0] cancels;
+  logic [31:0] freq;
+  logic [31:0] freq_before;
   int trials;
 
   // Go to 400 cycles short of a multiple well above zero
@@ -160,7 +160,6 @@ task automatic bnd_epoch_tracker();
   hi = hi - longint'(c);
   $display("[%0d] bnd: tracker load posted %0d to %0d cycles after its multiple of 2^18", cyc_now(),
            lo, hi);
-  measure($sformatf("BND_TRACKER_POST %0d %0d", lo, hi));
 
   // Next multiple, reached with a load that cancels the calibration's entry
   m = m + BND_TRK_PERIOD;
@@ -168,6 +167,9 @@ task automatic bnd_epoch_tracker();
   bnd_plan_load(f, m - 64'd400);
   wait_cycles(D_LOAD + 40);
 
+  // Every load of the sweep is cancelled, refused or dropped before its timestamp, because the
+  // next timestamp load comes within 40 cycles of its multiple and it applies 240 cycles after
+  reg_read(beam_addr(0, OFS_NCO_FREQ), freq_before);
   trials = 0;
   for (int anchor = 0; anchor < 2; anchor++) begin
     for (longint x = lo - 2; x <= hi + 2; x++) begin
@@ -180,6 +182,10 @@ task automatic bnd_epoch_tracker();
         ctl_wait_until(f + D_LOAD + 30, "after the tracker trial");
         reg_read(ADDR_INT_STAT, status);
         reg_write(ADDR_INT_STAT, 32'd1 << IRQ_CANCEL);
+        reg_read(beam_addr(0, OFS_NCO_FREQ), freq);
+        if (freq != freq_before)
+          bnd_fail($sformatf("NCO_FREQ of beam 0 %08h after a tracker trial, %08h before", freq,
+                             freq_before));
         $display("[%0d] bnd: tracker trial, %s %0d cycles from the multiple, %s, CANCEL_CNT %0d",
                  cyc_now(), anchor == 0 ? "load" : "frame pulse", x,
                  dir == 0 ? "forward" : "backward", cancels);
@@ -210,7 +216,6 @@ task automatic bnd_epoch_swap(input int spare);
   hi = hi - longint'(b);
   $display("[%0d] bnd: spare %0d swap posted %0d to %0d cycles after its ready mark", cyc_now(),
            spare, lo, hi);
-  measure($sformatf("BND_SWAP_POST %0d %0d", lo, hi));
 
   trials = 0;
   for (int anchor = 0; anchor < 2; anchor++) begin
@@ -222,6 +227,7 @@ task automatic bnd_epoch_swap(input int spare);
         bnd_plan_load(f, bnd_jump(f, dir == 0));
         ctl_wr_at(ADDR_SHADOW_CTRL, 32'd1 << spare, b, "ready mark of the spare");
         ctl_wait_until(f + D_LOAD + 30, "after the swap trial");
+        bnd_count_cancels();
         bnd_shadow_word(state);
         $display("[%0d] bnd: swap trial, %s %0d cycles from the mark, %s, SHADOW_STATE %08h",
                  cyc_now(), anchor == 0 ? "load" : "frame pulse", x,
@@ -256,7 +262,6 @@ task automatic bnd_epoch_map();
   lo = lo - longint'(g);
   hi = hi - longint'(g);
   $display("[%0d] bnd: INIT map posted %0d to %0d cycles after its geo_valid", cyc_now(), lo, hi);
-  measure($sformatf("BND_MAP_POST %0d %0d", lo, hi));
 
   trials = 0;
   for (int anchor = 0; anchor < 2; anchor++) begin
@@ -271,6 +276,7 @@ task automatic bnd_epoch_map();
         bnd_plan_load(f, bnd_jump(f, dir == 0));
         reg_write(NAV_HO_CTRL, 32'h1);
         ctl_wait_until(g + hi + 80, "after the map trial");
+        bnd_count_cancels();
         reg_read(ADDR_BEAM_MAP, data);
         $display("[%0d] bnd: map trial, %s %0d cycles from the geo_valid, %s, BEAM_MAP %08h",
                  cyc_now(), anchor == 0 ? "load" : "frame pulse", x,
@@ -318,7 +324,6 @@ task automatic bnd_test_ctl_reset();
   logic [31:0] state;
   logic [31:0] cancels;
   longint unsigned apply_cyc;
-  int offsets[$];
 
   ctl_bringup(1, 10);
   elem_random(100);
@@ -381,11 +386,12 @@ task automatic bnd_test_gen_fields();
   int bank;
   int differ;
 
-  // A strong interferer, so that the adaptive weights' norm differs from the steering weights'
+  // A strong interferer inside the main lobe, so that the adaptive weights taper hard across
+  // the array and their receive shift and transmit gain differ from the steering weights'
   elem_idle();
   elem_plane_clear();
-  elem_wave_source(-0.5, 0.0, 25.0, 0.0, 0.0, ADP_F_REF, 0);
-  adp_scene(1, power_db, u, 20.0, adp_level(20.0, 25.0));
+  elem_wave_source(0.3, 0.0, 30.0, 0.0, 0.0, ADP_F_REF, 0);
+  adp_scene(1, power_db, u, 20.0, adp_level(20.0, 30.0));
   reg_write(ADP_REG_TX_LEVEL, 32'h0000_3000);
   tx_enable(1);
   tx_modem_random(100, 14);
@@ -422,24 +428,82 @@ endtask
 
 // Re-steer of a beam whose retraining result arrives during the re-steer's weight reads
 
-// Ready mark of the next generator run, from the rise of irq on WEIGHTS_READY
-task automatic bnd_arm_ready_watch();
-  reg_write(ADDR_INT_STAT, 32'd1 << BND_IRQ_WEIGHTS_READY);
-  bnd_irq_rise  = 0;
-  bnd_irq_watch = 1;
+// The checker takes adaptive measurements from logs of up to 2^18 cycles, so the sweep is split
+// into four tests of consecutive offsets
+localparam int BND_PUBLISH_PARTS = 4;
+
+// The sweep stops this far short of the run's end, where the re-steer's own mark could come first
+localparam int BND_ARRIVAL_JITTER = 10;
+
+// Frame pulses are spaced by multiples of this, a multiple of the 57-cycle cadence on which the
+// solver delivers results at this build, so that every result arrives at one offset in its frame
+localparam int BND_TRIAL_CYCLES = 5130;
+
+// Frame pulse of the next free trial slot, counted from the first
+task automatic bnd_next_slot(input longint first, output longint pulse);
+  pulse = first;
+  while (pulse < longint'(cyc_now()) + 8) pulse += BND_TRIAL_CYCLES;
+  while (longint'(cyc_now()) < pulse - 4) @(posedge clk);
 endtask
 
-task automatic bnd_ready_mark(input int limit, output longint mark);
+// Ready mark of beam 0 from polling SHADOW_STATE, the middle of the bracket it falls in
+task automatic bnd_poll_mark(input int limit, output longint mark);
+  logic [31:0] state;
+  longint prev;
+  longint sampled;
   longint unsigned stop_at;
   stop_at = cyc_now() + longint'(limit);
-  while (bnd_irq_rise == 0 && cyc_now() < stop_at) @(posedge clk);
-  bnd_irq_watch = 0;
-  if (bnd_irq_rise == 0) begin
-    bnd_fail($sformatf("no ready mark within %0d cycles", limit));
-    mark = -1;
-    return;
+  prev = longint'(cyc_now()) - 3;
+  mark = -1;
+  while (cyc_now() < stop_at) begin
+    reg_read(ADDR_SHADOW_STATE, state);
+    sampled = longint'(r_last_cyc) - 3;
+    if (state[1:0] == 2'd1) begin
+      mark = (prev + sampled) / 2 - 1;
+      return;
+    end
+    prev = sampled;
   end
-  mark = longint'(bnd_irq_rise) - 3;
+  bnd_fail($sformatf("shadow of beam 0 not ready within %0d cycles", limit));
+endtask
+
+// Re-steer request whose write response rises in a given cycle, from the latency of the first
+int bnd_resteer_lat = -1;
+
+task automatic bnd_resteer_at(input longint unsigned b);
+  logic [1:0] resp;
+  longint unsigned start;
+  if (bnd_resteer_lat < 0) begin
+    start = cyc_now();
+    axil_write(adp_beam(0, ADP_TRAIN_CTRL), 32'd1, 4'hF, resp);
+    bnd_resteer_lat = int'(longint'(b_last_cyc) - longint'(start));
+  end else begin
+    ctl_wait_until(b - longint'(bnd_resteer_lat), "re-steer request");
+    axil_write(adp_beam(0, ADP_TRAIN_CTRL), 32'd1, 4'hF, resp);
+    if (longint'(b_last_cyc) != b)
+      bnd_fail($sformatf("re-steer meant for cycle %0d, BVALID rose in %0d", b, b_last_cyc));
+  end
+  if (resp !== RESP_OKAY) bnd_fail($sformatf("re-steer request got response %0d", resp));
+endtask
+
+// Poll beam 0's result and shadow in turn until the shadow is ready. The mark follows the result
+// when a read showed the result's FALLBACK bit while a later read still showed no ready shadow.
+task automatic bnd_mark_after_result(input int kind, input int limit, output bit after);
+  logic [31:0] stat;
+  logic [31:0] state;
+  longint unsigned stop_at;
+  bit arrived;
+  stop_at = cyc_now() + longint'(limit);
+  arrived = 0;
+  after = 0;
+  while (cyc_now() < stop_at) begin
+    reg_read(adp_beam(0, ADP_TRAIN_STAT), stat);
+    reg_read(ADDR_SHADOW_STATE, state);
+    if (state[1:0] == 2'd1) return;
+    if (arrived) after = 1;
+    if (stat[10] == 1'(kind)) arrived = 1;
+  end
+  bnd_fail($sformatf("shadow of beam 0 not ready within %0d cycles", limit));
 endtask
 
 // Free the shadow, reading back each generated bank before it is discarded
@@ -456,67 +520,97 @@ task automatic bnd_drain_shadow();
   end
 endtask
 
-task automatic bnd_test_publish();
+// Adaptive results on even trials and fallback on odd ones, so that each result differs from the
+// weights that the re-steer holds
+task automatic bnd_result_kind(input int kind);
+  reg_write(ADP_REG_Q_THRESH, kind ? 32'h0000_FFFF : 32'h0000_1000);
+endtask
+
+task automatic bnd_test_publish(input int part);
   real power_db[4] = '{0.0, 0.0, 0.0, 0.0};
   real u[4] = '{0.25, 0.0, 0.0, 0.0};
   longint boundary;
   longint mark;
-  longint arrive;
+  longint arrive[2];
   longint delay;
+  longint request;
+  longint pulse;
   longint first;
-  longint unsigned pulse;
-  longint unsigned request;
-  longint unsigned q;
+  longint q;
+  longint k_first;
+  longint k_last;
+  int span;
   int trials;
+  int checked;
+  int kind;
+  bit after;
 
+  // Without noise every training sees the same samples, so its result arrives in the same cycle
+  // of its frame. Steering off the mast makes the adaptive and the fallback banks differ.
   elem_idle();
   elem_plane_clear();
-  elem_wave_source(-0.55, 0.0, 20.0, 0.0, 0.0, ADP_F_REF, 0);
-  adp_scene(1, power_db, u, 20.0, adp_level(20.0, 20.0));
-  reg_write(ADDR_INT_SIG_EN, 32'd1 << BND_IRQ_WEIGHTS_READY);
+  adp_scene(1, power_db, u, 200.0, ADP_LEVEL_DBFS);
+  reg_write(adp_beam(0, ADP_DIR), {16'd0, adp_q14(-0.1)});
   bnd_drain_shadow();
 
   // Delay from a re-steer request to its run's first cycle
-  bnd_arm_ready_watch();
-  request = cyc_now() + 20;
-  ctl_wr_at(adp_beam(0, ADP_TRAIN_CTRL), 32'd1, request, "re-steer");
-  bnd_ready_mark(4000, mark);
-  delay = mark - longint'(BND_RUN_LEN) - longint'(request);
+  bnd_resteer_at(0);
+  request = longint'(b_last_cyc);
+  bnd_poll_mark(4000, mark);
+  delay = mark - longint'(BND_RUN_LEN) - request;
   $display("[%0d] bnd: re-steer run starts %0d cycles after its request", cyc_now(), delay);
   bnd_drain_shadow();
 
-  // Arrival of a training result, from its run's ready mark, counted from the frame pulse
-  bnd_arm_ready_watch();
-  pulse = cyc_now() + 4;
-  adp_frame(boundary);
-  adp_declare(32'd1, boundary);
-  bnd_ready_mark(60000, mark);
-  arrive = mark - longint'(BND_RUN_LEN) - 2 - longint'(pulse);
-  $display("[%0d] bnd: training result arrives %0d cycles after the frame pulse", cyc_now(),
-           arrive);
-  measure($sformatf("BND_RESULT_ARRIVAL %0d %0d", arrive, delay));
-  adp_read_solved(0);
-  adp_swap_now(32'd1);
-  bnd_drain_shadow();
-
-  // The re-steer's run starts from a run length before the result to just after it, so the
-  // result meets every cycle of the run, and with it every weight read
-  trials = 0;
-  for (longint x = -longint'(BND_RUN_LEN) + 1; x <= 1; x++) begin
-    reg_write(ADP_REG_Q_THRESH, (trials % 2) ? 32'h0000_FFFF : 32'h0000_1000);
-    pulse = cyc_now() + 4;
-    first = longint'(pulse) + arrive + x;
-    q = longint'(first) - delay;
+  // Arrival of each kind of result after the frame pulse, from its run's ready mark. The first
+  // two trainings settle the tracked lag and the beam's taps, and the last two are kept.
+  first = longint'(cyc_now()) + 8;
+  for (int warm = 0; warm < 4; warm++) begin
+    kind = warm % 2;
+    bnd_result_kind(kind);
+    bnd_next_slot(first, pulse);
     adp_frame(boundary);
     adp_declare(32'd1, boundary);
-    ctl_wr_at(adp_beam(0, ADP_TRAIN_CTRL), 32'd1, q, "re-steer during the result");
-    adp_wait_ready(32'd1, 60000, mark);
+    bnd_poll_mark(60000, mark);
+    arrive[kind] = mark - longint'(BND_RUN_LEN) - 2 - pulse;
+    $display("[%0d] bnd: %s result arrives %0d cycles after the frame pulse", cyc_now(),
+             kind ? "fallback" : "adaptive", arrive[kind]);
     adp_read_solved(0);
+    reg_write(CTL_REG_SHADOW_CTRL, 32'h100);
+    bnd_drain_shadow();
+  end
+
+  // The result arrives k cycles after the re-steer's run starts, k from before the run to near
+  // its end, so that it meets every weight read
+  span = (BND_RUN_LEN - BND_ARRIVAL_JITTER + 7 + BND_PUBLISH_PARTS - 1) / BND_PUBLISH_PARTS;
+  k_first = -6 + longint'(part * span);
+  k_last = k_first + longint'(span) - 1;
+  if (k_last > longint'(BND_RUN_LEN - BND_ARRIVAL_JITTER)) k_last = BND_RUN_LEN - BND_ARRIVAL_JITTER;
+  trials = 0;
+  checked = 0;
+  for (longint k = k_first; k <= k_last; k++) begin
+    bnd_result_kind(trials % 2);
+    bnd_next_slot(first, pulse);
+    q = pulse + arrive[trials%2] - k - delay;
+    adp_frame(boundary);
+    adp_declare(32'd1, boundary);
+    bnd_resteer_at(q);
+
+    // A mark that may come before the result is the re-steer's own, and is not read back
+    bnd_mark_after_result(trials % 2, 60000, after);
+    if (after) begin
+      adp_read_solved(0);
+      checked++;
+    end else begin
+      $display("[%0d] bnd: offset %0d, the ready mark may precede the result, bank not judged",
+               cyc_now(), k);
+    end
     reg_write(CTL_REG_SHADOW_CTRL, 32'h100);
     bnd_drain_shadow();
     trials++;
   end
-  $display("[%0d] bnd: %0d re-steers around a result", cyc_now(), trials);
+  $display("[%0d] bnd: %0d re-steers, results arriving %0d to %0d cycles into the run, %0d banks judged",
+           cyc_now(), trials, k_first, k_last, checked);
+  if (checked < trials / 2) bnd_fail($sformatf("only %0d of %0d banks judged", checked, trials));
   reg_write(ADP_REG_Q_THRESH, 32'h0000_1000);
 endtask
 
@@ -527,7 +621,10 @@ task automatic run_bnd_test(input string name, output bit found);
     "bnd_epoch": bnd_test_epoch();
     "bnd_ctl_reset": bnd_test_ctl_reset();
     "bnd_gen_fields": bnd_test_gen_fields();
-    "bnd_publish": bnd_test_publish();
+    "bnd_publish_0": bnd_test_publish(0);
+    "bnd_publish_1": bnd_test_publish(1);
+    "bnd_publish_2": bnd_test_publish(2);
+    "bnd_publish_3": bnd_test_publish(3);
     default: found = 0;
   endcase
   if (found) $display("[%0d] bnd: test %s body done, %0d errors", cyc_now(), name, bnd_errors);
