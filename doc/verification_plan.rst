@@ -361,7 +361,8 @@ cycle later.
        bracketed from the queue count, the shadow state or ``HO_CTRL``, and
        the sweep spans the bracket.
      - Every judgement against the model, every sample, ``CANCEL_CNT`` and
-       the shadow states. Every spare ends free.
+       the shadow states. No tracker load of the sweep applies, because the
+       next load comes before its timestamp, and every spare ends free.
    * - ``bnd_ctl_reset``
      - A swap of beam 0 to a bank with its own shift and transmit gain and a
        map change with one timestamp ``T``, and a control-plane reset whose
