@@ -339,9 +339,10 @@ judgement cycle as stale, before any other reason, and counts it in
 ``CANCEL_CNT`` with ``INT_STAT.CANCEL``. The epoch is 0 after ``rst_n`` and
 toggles in each load cycle. A software push that meets no other source
 carries the epoch of its own judgement. A command of the scheduler or the
-tracker carries the epoch that ``cmd.txt`` logs beside it, and where the log
-has none, the epoch of the cycle before the source first requested (the
-cycle it loaded its request register). A control-plane reset reaches the
+tracker carries the epoch that ``cmd.txt`` logs beside it. Where the log has
+none, a tracker load carries the epoch of its cycle ``c``, found from its
+timestamp, and a scheduler command the epoch of the cycle before the
+scheduler first requested (the cycle it loaded its request register). A control-plane reset reaches the
 queue one cycle after its first cycle, so an entry due in that cycle still
 applies with its flip and guard, and the queued and ready shadows go free a
 cycle later.

@@ -37,9 +37,10 @@ STATUS_LAG = 2
 # an apply of that cycle still completes with its flip and guard.
 CTL_QUEUE_LAG = 1
 
-# A hardware source loads its request register in the cycle before the request
-# is first seen, with the epoch it planned in. When the sequencer log does not
-# carry that epoch, the model takes the epoch of that cycle.
+# When the sequencer log does not carry a hardware command's epoch, the model
+# takes the epoch of the tracker's cycle c for a tracker load, and otherwise
+# of the cycle in which the source loaded its request register, the one before
+# the request was first seen.
 REQ_PLAN_LAG = 1
 
 # Receive saturation events of the sample presented in cycle p: ingest
@@ -80,6 +81,9 @@ KIND_SWAP = 0
 KIND_NCO = 1
 KIND_MAP = 2
 SRC_SW = 0
+SRC_TRACKER = 2
+TRK_LOAD_OFFSET_MIN = 256
+TRK_PLAN_WINDOW = 256
 REASON_NONE = 0
 REASON_LATE = 1
 REASON_FULL = 2
@@ -1610,6 +1614,14 @@ class ControlModel:
         """Epoch stamped on a hardware request taken in this cycle."""
         if len(take) > 7:
             return take[7] & 1
+        source, kind, _, immediate, ts = take[:5]
+
+        # Find the tracker's cycle c from T = c + max(LOAD_OFFSET, 256)
+        if source == SRC_TRACKER and kind == KIND_NCO and not immediate:
+            offset = max(self.nav.regs.get("TRK_CFG", 0x10000000) >> 16, TRK_LOAD_OFFSET_MIN)
+            for planned in range(cycle, max(self.start, cycle - TRK_PLAN_WINDOW) - 1, -1):
+                if int(self.now_trace[planned - self.start]) + offset == ts:
+                    return int(self.epoch_trace[planned - self.start])
 
         # Walk back over the cycles that a source of higher priority won
         first = cycle

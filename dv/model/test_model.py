@@ -590,6 +590,20 @@ def test_stale_hardware_commands_are_cancelled():
     assert not control.interrupts.status_concrete(loaded + 40) >> m.IRQ_LATE & 1
 
 
+def test_tracker_load_carries_the_epoch_of_its_cycle():
+    params, stim = load_stim(100)
+    loaded = 100 + m.D_LOAD
+    offset = 256
+
+    # Planned at c = loaded - 5 on the old base, posted after the load
+    takes = {loaded + 3: [(2, m.KIND_NCO, 0, 0, loaded - 5 + offset, 5, 0)],
+             loaded + 9: [(2, m.KIND_NCO, 1, 0, 0x2000 + m.D_LOAD + 2 + offset, 6, 0)]}
+    stim.write(20, 0x0F0, offset << 16)
+    control = control_with_takes(params, stim, takes)
+    assert control.auto.responses[loaded + 3] == (2, m.REASON_STALE)
+    assert control.auto.responses[loaded + 9] == (2, m.REASON_NONE)
+
+
 def test_stale_request_waits_behind_the_scheduler():
     params, stim = load_stim(100)
     loaded = 100 + m.D_LOAD
