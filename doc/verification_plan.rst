@@ -392,7 +392,7 @@ way. ``bnd_publish_0`` to ``bnd_publish_3`` place their requests from
 calibration runs, which time a re-steer's run from its request and a
 result's arrival from its run's ready mark. The solver delivers results on a
 57-cycle cadence at this build, so the frame pulses are spaced by multiples
-of 5,130 cycles and every result arrives at one offset in its frame. A ready
+of 5,472 cycles and every result arrives at one offset in its frame. A ready
 mark that may precede the result is the re-steer's own, and its bank is not
 judged. The tests fail when fewer than half of their banks are judged. The
 checker judges adaptive measurements only in logs of up to 2^18 cycles,

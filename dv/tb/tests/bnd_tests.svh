@@ -436,8 +436,9 @@ localparam int BND_PUBLISH_PARTS = 4;
 localparam int BND_ARRIVAL_JITTER = 10;
 
 // Frame pulses are spaced by multiples of this, a multiple of the 57-cycle cadence on which the
-// solver delivers results at this build, so that every result arrives at one offset in its frame
-localparam int BND_TRIAL_CYCLES = 5130;
+// solver delivers results at this build, so that every result arrives at one offset in its frame.
+// A trial takes about 5,100 cycles.
+localparam int BND_TRIAL_CYCLES = 5472;
 
 // Frame pulse of the next free trial slot, counted from the first
 task automatic bnd_next_slot(input longint first, output longint pulse);
