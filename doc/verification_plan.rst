@@ -381,8 +381,9 @@ cycle later.
      - A build of 4 elements, one beam and one tap. A re-steer request
        placed so that a retraining result arrives in each cycle from six
        before the re-steer's run to ten before its ready mark, the four
-       tests taking consecutive quarters, with adaptive and fallback results
-       in turn
+       tests taking consecutive quarters, with the mast at two directions in
+       turn, so that each adaptive result differs from the adaptive weights
+       that the re-steer reads
      - The first bank marked ready after each result against that result's
        solution
 
@@ -393,8 +394,9 @@ calibration runs, which time a re-steer's run from its request and a
 result's arrival from its run's ready mark. The solver delivers results on a
 57-cycle cadence at this build, so the frame pulses are spaced by multiples
 of 5,472 cycles and every result arrives at one offset in its frame. A ready
-mark that may precede the result is the re-steer's own, and its bank is not
-judged. The tests fail when fewer than half of their banks are judged. The
+mark that may precede the result, because no read of the weights window
+showed the new weights before the shadow was still seen not ready, is the
+re-steer's own, and its bank is not judged. The tests fail when fewer than half of their banks are judged. The
 checker judges adaptive measurements only in logs of up to 2^18 cycles,
 which is why the sweep is split.
 

@@ -487,10 +487,15 @@ task automatic bnd_resteer_at(input longint unsigned b);
   if (resp !== RESP_OKAY) bnd_fail($sformatf("re-steer request got response %0d", resp));
 endtask
 
-// Poll beam 0's result and shadow in turn until the shadow is ready. The mark follows the result
-// when a read showed the result's FALLBACK bit while a later read still showed no ready shadow.
-task automatic bnd_mark_after_result(input int kind, input int limit, output bit after);
-  logic [31:0] stat;
+// Weight word of beam 0's last element, which differs between the two directions
+task automatic bnd_weight_word(output logic [31:0] word);
+  reg_read(adp_w_addr(0, N_ELEM - 1, 0), word);
+endtask
+
+// Poll beam 0's weights and shadow in turn until the shadow is ready. The mark follows the result
+// when a read showed the new weights while a later read still showed no ready shadow.
+task automatic bnd_mark_after_result(input logic [31:0] held, input int limit, output bit after);
+  logic [31:0] word;
   logic [31:0] state;
   longint unsigned stop_at;
   bit arrived;
@@ -498,11 +503,11 @@ task automatic bnd_mark_after_result(input int kind, input int limit, output bit
   arrived = 0;
   after = 0;
   while (cyc_now() < stop_at) begin
-    reg_read(adp_beam(0, ADP_TRAIN_STAT), stat);
+    bnd_weight_word(word);
     reg_read(ADDR_SHADOW_STATE, state);
     if (state[1:0] == 2'd1) return;
     if (arrived) after = 1;
-    if (stat[10] == 1'(kind)) arrived = 1;
+    if (word != held) arrived = 1;
   end
   bnd_fail($sformatf("shadow of beam 0 not ready within %0d cycles", limit));
 endtask
@@ -521,10 +526,11 @@ task automatic bnd_drain_shadow();
   end
 endtask
 
-// Adaptive results on even trials and fallback on odd ones, so that each result differs from the
-// weights that the re-steer holds
-task automatic bnd_result_kind(input int kind);
-  reg_write(ADP_REG_Q_THRESH, kind ? 32'h0000_FFFF : 32'h0000_1000);
+// The mast moves between two directions from one training to the next, so that each adaptive
+// result differs from the adaptive weights that the re-steer reads
+task automatic bnd_mast_side(input int side);
+  mast_static(0, side ? 0.45 : 0.25, 0.0, 0.0, ADP_DELAY_SAMPLES / ADP_FS, 0.0, ADP_F_REF,
+              ADP_MAST_OFFSET);
 endtask
 
 task automatic bnd_test_publish(input int part);
@@ -545,13 +551,11 @@ task automatic bnd_test_publish(input int part);
   int checked;
   int kind;
   bit after;
+  logic [31:0] held;
 
-  // Without noise every training sees the same samples, so its result arrives in the same cycle
-  // of its frame. Steering off the mast makes the adaptive and the fallback banks differ.
   elem_idle();
   elem_plane_clear();
-  adp_scene(1, power_db, u, 200.0, ADP_LEVEL_DBFS);
-  reg_write(adp_beam(0, ADP_DIR), {16'd0, adp_q14(-0.1)});
+  adp_scene(1, power_db, u, 30.0, ADP_LEVEL_DBFS);
   bnd_drain_shadow();
 
   // Delay from a re-steer request to its run's first cycle
@@ -562,19 +566,19 @@ task automatic bnd_test_publish(input int part);
   $display("[%0d] bnd: re-steer run starts %0d cycles after its request", cyc_now(), delay);
   bnd_drain_shadow();
 
-  // Arrival of each kind of result after the frame pulse, from its run's ready mark. The first
-  // two trainings settle the tracked lag and the beam's taps, and the last two are kept.
+  // Arrival of a result after the frame pulse for each direction, from its run's ready mark. The
+  // first two trainings settle the tracked lag and the beam's taps, and the last two are kept.
   first = longint'(cyc_now()) + 8;
   for (int warm = 0; warm < 4; warm++) begin
     kind = warm % 2;
-    bnd_result_kind(kind);
+    bnd_mast_side(kind);
     bnd_next_slot(first, pulse);
     adp_frame(boundary);
     adp_declare(32'd1, boundary);
     bnd_poll_mark(60000, mark);
     arrive[kind] = mark - longint'(BND_RUN_LEN) - 2 - pulse;
-    $display("[%0d] bnd: %s result arrives %0d cycles after the frame pulse", cyc_now(),
-             kind ? "fallback" : "adaptive", arrive[kind]);
+    $display("[%0d] bnd: result of direction %0d arrives %0d cycles after the frame pulse",
+             cyc_now(), kind, arrive[kind]);
     adp_read_solved(0);
     reg_write(CTL_REG_SHADOW_CTRL, 32'h100);
     bnd_drain_shadow();
@@ -589,7 +593,8 @@ task automatic bnd_test_publish(input int part);
   trials = 0;
   checked = 0;
   for (longint k = k_first; k <= k_last; k++) begin
-    bnd_result_kind(trials % 2);
+    bnd_mast_side(trials % 2);
+    bnd_weight_word(held);
     bnd_next_slot(first, pulse);
     q = pulse + arrive[trials%2] - k - delay;
     adp_frame(boundary);
@@ -597,7 +602,7 @@ task automatic bnd_test_publish(input int part);
     bnd_resteer_at(q);
 
     // A mark that may come before the result is the re-steer's own, and is not read back
-    bnd_mark_after_result(trials % 2, 60000, after);
+    bnd_mark_after_result(held, 60000, after);
     if (after) begin
       adp_read_solved(0);
       checked++;
@@ -612,7 +617,6 @@ task automatic bnd_test_publish(input int part);
   $display("[%0d] bnd: %0d re-steers, results arriving %0d to %0d cycles into the run, %0d banks judged",
            cyc_now(), trials, k_first, k_last, checked);
   if (checked < trials / 2) bnd_fail($sformatf("only %0d of %0d banks judged", checked, trials));
-  reg_write(ADP_REG_Q_THRESH, 32'h0000_1000);
 endtask
 
 task automatic run_bnd_test(input string name, output bit found);
