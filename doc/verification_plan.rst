@@ -363,7 +363,9 @@ cycle later.
        the sweep spans the bracket.
      - Every judgement against the model, every sample, ``CANCEL_CNT`` and
        the shadow states. No tracker load of the sweep applies, because the
-       next load comes before its timestamp, and every spare ends free.
+       next load comes before its timestamp. A tracker load posted before
+       the frame pulse adds one to ``CANCEL_CNT`` with ``INT_STAT.CANCEL``,
+       and a pulse before the post adds nothing. Every spare ends free.
    * - ``bnd_ctl_reset``
      - A swap of beam 0 to a bank with its own shift and transmit gain and a
        map change with one timestamp ``T``, and a control-plane reset whose

@@ -129,6 +129,23 @@ task automatic bnd_load_anchor(input int anchor, input longint x, output longint
   f = (anchor == 0) ? longint'(x) - D_LOAD : longint'(x);
 endtask
 
+// A tracker load posted before the frame pulse is queued and cancelled in the load cycle. Once the
+// pulse has come the tracker posts nothing, and drops the load it plans. Between the two ends of
+// the post's bracket either may happen.
+task automatic bnd_expect_tracker_cancel(input int anchor, input longint x, input longint lo,
+                                         input longint hi, input logic [31:0] counted,
+                                         input bit flagged);
+  int expected;
+  expected = -1;
+  if (anchor == 1 && x > hi) expected = 1;
+  if ((anchor == 1 && x < lo) || (anchor == 0 && hi - lo < D_LOAD - 2)) expected = 0;
+  if (expected >= 0 && counted != 32'(expected))
+    bnd_fail($sformatf("%s %0d cycles from the multiple: CANCEL_CNT grew by %0d, expected %0d",
+                       anchor == 0 ? "load" : "frame pulse", x, counted, expected));
+  if (flagged != (counted != 0))
+    bnd_fail($sformatf("INT_STAT.CANCEL %0d with CANCEL_CNT grown by %0d", flagged, counted));
+endtask
+
 // Tracker: now is loaded just short of a multiple of 2^18, the tracker posts within 64 cycles of
 // it, and the next load is swept over the post. Each load also sets up the next multiple.
 task automatic bnd_epoch_tracker();
@@ -140,6 +157,7 @@ task automatic bnd_epoch_tracker();
   longint hi;
   logic [31:0] status;
   logic [31:0] cancels;
+  logic [31:0] after;
   logic [31:0] freq;
   logic [31:0] freq_before;
   int trials;
@@ -170,6 +188,7 @@ task automatic bnd_epoch_tracker();
   // Every load of the sweep is cancelled, refused or dropped before its timestamp, because the
   // next timestamp load comes within 40 cycles of its multiple and it applies 240 cycles after
   reg_read(beam_addr(0, OFS_NCO_FREQ), freq_before);
+  reg_write(ADDR_INT_STAT, 32'd1 << IRQ_CANCEL);
   trials = 0;
   for (int anchor = 0; anchor < 2; anchor++) begin
     for (longint x = lo - 2; x <= hi + 2; x++) begin
@@ -180,8 +199,10 @@ task automatic bnd_epoch_tracker();
         bnd_load_anchor(anchor, longint'(c) + x, f);
         bnd_plan_load(f, m_next - 64'd400);
         ctl_wait_until(f + D_LOAD + 30, "after the tracker trial");
+        reg_read(ADDR_CANCEL_CNT, after);
         reg_read(ADDR_INT_STAT, status);
         reg_write(ADDR_INT_STAT, 32'd1 << IRQ_CANCEL);
+        bnd_expect_tracker_cancel(anchor, x, lo, hi, after - cancels, status[IRQ_CANCEL]);
         reg_read(beam_addr(0, OFS_NCO_FREQ), freq);
         if (freq != freq_before)
           bnd_fail($sformatf("NCO_FREQ of beam 0 %08h after a tracker trial, %08h before", freq,
