@@ -1330,7 +1330,8 @@ task automatic nav_test_defer_refused();
 endtask
 
 // Residual frequency through zero Doppler: 350 km/h, mast 5 m off the track, 28 GHz, 0 dB
-task automatic nav_test_mast_pass(input int window_cycles, input int frame_len);
+task automatic nav_test_mast_pass(input int window_cycles, input int frame_len, input int lead_frames,
+                                  input int acq_shift);
   real speed;
   real u;
   real v;
@@ -1356,7 +1357,7 @@ task automatic nav_test_mast_pass(input int window_cycles, input int frame_len);
   end
   nav_start();
   speed  = 350.0 / 3.6;
-  cycle0 = cyc_now() + 64'(window_cycles / 2) + 64'(6 * frame_len);
+  cycle0 = cyc_now() + 64'(window_cycles / 2) + 64'(lead_frames) * 64'(frame_len);
 
   // Raise the watchdog to the end of the window plus one frame, for the long runs only
   if (max_cycles < cycle0 + 64'(window_cycles / 2) + 64'(frame_len))
@@ -1364,7 +1365,7 @@ task automatic nav_test_mast_pass(input int window_cycles, input int frame_len);
 
   // Mast 3 at 300 m, the train reaching its closest approach at cycle0
   elem_plane_clear();
-  mast_sequence(0, 256, 0.5);
+  mast_sequence(0, 256, 8000.0);
   mast_pass(0, longint'(cycle0), 300.0, speed, 0.0, 300.0, 5.0, 0.0, 28.0e9, 0.0, 1000);
   elem_plane_waves(-12.0, 0.0, 16);
 
@@ -1380,7 +1381,7 @@ task automatic nav_test_mast_pass(input int window_cycles, input int frame_len);
   reg_write(NAV_TRK_GAIN, {16'($rtoi(ki)), 16'($rtoi(kp))});
   reg_write(NAV_TRK_ACQ, {16'hFFFF, 16'($rtoi(4294967296.0 / real'(frame_len) / 5.0))});
   nav_auto_bringup(3, speed, 300.0 - speed * real'(cycle0 - cyc_now()) / NAV_FS, frame_len,
-                   32'h0F20_0801, 4'h7);
+                   {1'b0, 3'(acq_shift), 28'hF20_0801}, 4'h7);
   mast_frames(longint'(nav_frame_cyc), longint'(frame_len), 8000);
 
   // Sample the NCO frequency of the AHEAD beam by two phase reads
@@ -1430,8 +1431,8 @@ task automatic run_nav_test(input string name, output bit found);
     "nav_defer": nav_test_defer();
     "nav_defer_refused": nav_test_defer_refused();
     "nav_vel_alarm": nav_test_vel_alarm();
-    "nav_mast_pass": nav_test_mast_pass(80000, 20000);
-    "nav_mast_pass_long": nav_test_mast_pass(2000000, 400000);
+    "nav_mast_pass": nav_test_mast_pass(160000, 80000, 12, 2);
+    "nav_mast_pass_long": nav_test_mast_pass(2000000, 400000, 6, 0);
     default: found = 0;
   endcase
   nav_stream_on = 0;
