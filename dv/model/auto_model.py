@@ -702,13 +702,41 @@ MEASURES = ("HANDOVER_SWAP",)
 AROUND = 32
 
 
+def adaptive_swaps(prediction, cycle, entries, beams, label, tally):
+    """Each beam swapped in this apply, its bank made from its last result, which was adaptive."""
+    runs = []
+    for state in prediction.auto:
+        runs += [entry for entry in state.log.runs if entry[1] == "W" and entry[0] < cycle]
+    masks = 0
+    for entry in entries:
+        if entry.source == SRC_HANDOVER and entry.kind == KIND_SWAP:
+            masks |= entry.arg0
+    good = True
+    for beam in beams:
+        results = [entry for entry in runs if entry[2] == beam]
+        fallback = results[-1][3] if results else None
+        print("measure: HANDOVER_SWAP beam %d: %s, last result before the apply %s" % (
+            beam, "swapped" if masks >> beam & 1 else "not swapped",
+            "none" if fallback is None else ("a fallback" if fallback else "adaptive")))
+        if not masks >> beam & 1 or fallback != 0:
+            tally.fail(cycle, "%s, beam %d" % (label, beam),
+                       "swapped in the apply with adaptive weights",
+                       "swap %d, last result %s" % (masks >> beam & 1, fallback))
+            good = False
+        else:
+            tally.ok()
+    return good
+
+
 def measure_handover_swap(words, where, log, prediction, tally):
-    """MEASURE HANDOVER_SWAP beam boundary: the scheduler's map and the beam's swap apply together,
-    and the samples around the boundary arrive once each, bit for bit, at constant latency."""
+    """MEASURE HANDOVER_SWAP beam boundary [beam ...]: the scheduler's map and the beams' swaps
+    apply together, and the samples around the boundary arrive once each, bit for bit, at
+    constant latency. Beams after the boundary must swap in adaptive weights."""
     try:
         beam, boundary = int(words[1]), int(words[2])
+        adaptive = [int(w) for w in words[3:]]
     except (ValueError, IndexError):
-        tally.fail(-1, "MEASURE HANDOVER_SWAP", "beam boundary", " ".join(words))
+        tally.fail(-1, "MEASURE HANDOVER_SWAP", "beam boundary [beam ...]", " ".join(words))
         return
     label = "handover with the swap of beam %d at %d" % (beam, boundary)
     found = None
@@ -728,6 +756,11 @@ def measure_handover_swap(words, where, log, prediction, tally):
         tally.fail(cycle, label, "the scheduler's map and swap in one apply", kinds)
         return
     tally.ok()
+
+    # The last training result before the apply, for each beam named for adaptive weights
+    if adaptive:
+        if not adaptive_swaps(prediction, cycle, entries, [beam] + adaptive, label, tally):
+            return
 
     # Receive: every port, every tag around the boundary, once, at L_RX
     at = int(np.nonzero(control.now_trace == np.uint64(boundary))[0][0]) + control.start

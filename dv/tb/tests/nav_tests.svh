@@ -586,20 +586,99 @@ task automatic nav_swap_now(input int beam, input bit busy);
     nav_fail($sformatf("beam %0d marked ready with no handover queued not swapped at once", beam));
 endtask
 
-// A handover switch and a bank swap of the new AHEAD beam on one frame boundary. A shadow marked
-// ready while the handover is queued is swapped on the handover's boundary, every other swap at
-// once.
+// Masts that send training sequences, one per beam: array mast b stands at the mast that beam b
+// gets at INIT, with the beam's window offset. The slots are written before the bring-up.
+localparam int NavSwapFrame = 16384;
+localparam int NavSwapSpacing = 1000;
+localparam int NavSwapEarly = 1000;
+localparam int NavSwapGuess = 4000;
+localparam int NavSwapAim = 700;
+
+int nav_swap_offset[N_BEAM];
+
+function automatic int nav_init_mast(input int m0, input int beam);
+  return (beam == 0) ? m0 : (beam == 1) ? m0 - 1 : m0 + beam - 1;
+endfunction
+
+task automatic nav_write_sequences(input int m0);
+  int slot;
+  for (int b = 0; b < N_BEAM; b++) begin
+    mast_sequence(b, 256, 8000.0);
+    slot = nav_init_mast(m0, b) % 4;
+    for (int k = 0; k < 256; k++)
+      reg_write(16'h2000 + 16'(1024 * slot + 4 * k), mast_train_word(b, k));
+  end
+endtask
+
+task automatic nav_place_masts(input int m0);
+  real pos;
+  real vel;
+  u_nav.motion_at(cyc_now(), pos, vel);
+  for (int b = 0; b < N_BEAM; b++)
+    mast_pass(b, longint'(cyc_now()), pos, vel, 0.0, 100.0 * real'(nav_init_mast(m0, b)), 5.0, 0.0,
+              28.0e9, 0.0, nav_swap_offset[b]);
+  mast_frames(longint'(nav_frame_cyc), longint'(NavSwapFrame), longint'(NavSwapSpacing));
+endtask
+
+// Move a beam's window and its mast's sequences together, between two windows
+task automatic nav_set_offset(input int beam, input int offset);
+  nav_swap_offset[beam] = offset;
+  reg_write(beam_addr(beam, 16'h1C), 32'(offset));
+  u_array.mast_offset[beam] = offset;
+endtask
+
+// Samples from a window's offset to the beam's ready mark, seen through SHADOW_STATE. A beam in
+// training has train_busy set, so no re-steer takes the shadow before the training's result. A
+// re-steer that started before the window can still hold the shadow for a few hundred cycles, so
+// the first 2000 samples are ignored.
+task automatic nav_ready_latency(input int ahead, input int spare, output int lat_ahead,
+                                 output int lat_spare);
+  logic [31:0] state;
+  logic [63:0] boundary;
+  bit seen_ahead;
+  bit seen_spare;
+  nav_wait_frame_offset(NavSwapFrame, 64);
+  boundary = ts_now_model() - 64'd64;
+  while (ts_now_model() < boundary + 64'(nav_swap_offset[ahead]) &&
+         ts_now_model() < boundary + 64'(nav_swap_offset[spare]))
+    @(posedge clk);
+  seen_ahead = 0;
+  seen_spare = 0;
+  lat_ahead  = -1;
+  lat_spare  = -1;
+  while (!(seen_ahead && seen_spare) && ts_now_model() < boundary + 64'(2 * NavSwapFrame)) begin
+    nav_read(ADDR_SHADOW_STATE, state);
+    if (!seen_ahead && ts_now_model() > boundary + 64'(nav_swap_offset[ahead] + 2000) &&
+        state[2*ahead+:2] != 2'd0) begin
+      seen_ahead = 1;
+      lat_ahead  = int'(ts_now_model() - boundary) - nav_swap_offset[ahead];
+    end
+    if (!seen_spare && ts_now_model() > boundary + 64'(nav_swap_offset[spare] + 2000) &&
+        state[2*spare+:2] != 2'd0) begin
+      seen_spare = 1;
+      lat_spare  = int'(ts_now_model() - boundary) - nav_swap_offset[spare];
+    end
+  end
+  $display("[%0d] nav: ready marks %0d (beam %0d) and %0d (beam %0d) samples after the offsets",
+           cyc_now(), lat_ahead, ahead, lat_spare, spare);
+endtask
+
+// A handover switch with bank swaps of adaptive weights on the old and the new AHEAD beam, all on
+// one frame boundary. Every other swap applies at once.
 task automatic nav_test_handover_swap();
   logic [31:0] status;
   logic [31:0] state;
+  logic [31:0] after;
   logic [31:0] map_before;
   logic [31:0] frame_next;
+  logic [31:0] train_stat;
   logic [63:0] boundary;
-  logic [1:0] resp;
   int m0;
+  int ahead;
   int spare;
-  int bank;
-  bit queued;
+  int lat_ahead;
+  int lat_spare;
+  int beams[2];
 
   if (N_BEAM < 3) begin
     nav_fail("automatic mode needs three beams");
@@ -607,26 +686,49 @@ task automatic nav_test_handover_swap();
   end
   nav_start();
   m0 = 3;
-  elem_random(100);
   expect_outputs_per_valid(0);
 
   // Modem traffic on every port, so the switch is seen on transmit too
   tx_modem_random(100, 14);
-  nav_auto_bringup(m0, 480.0, 100.0 * real'(m0) - 0.040, 16384, 32'h0020_0801, 4'hF, 0, 1);
+
+  // Noise at 0 dB element SNR, and every served mast sending in its own slot
+  elem_plane_clear();
+  elem_plane_waves(-12.0, 0.0, 16);
+  nav_write_sequences(m0);
+  reg_write(NAV_TRAIN_SPACING, 32'(NavSwapSpacing));
+  nav_auto_bringup(m0, 480.0, 100.0 * real'(m0) - 0.120, NavSwapFrame, 32'h0020_0801, 4'h0, 0, 1);
   nav_read(ADDR_BEAM_MAP, map_before);
+  ahead = int'(map_before[1:0]);
   spare = int'(map_before[5:4]);
+  for (int b = 0; b < N_BEAM; b++)
+    nav_set_offset(b, (b == ahead || b == spare) ? NavSwapGuess : NavSwapEarly);
+  nav_place_masts(m0);
+
+  // Software swaps apply at once, with and without the spare's window in flight
   nav_swap_now(spare, 0);
   nav_swap_now(spare, 1);
+
+  // Move the two beams' windows so that their results land shortly before a boundary
+  nav_ready_latency(ahead, spare, lat_ahead, lat_spare);
+  if (lat_ahead < 0 || lat_spare < 0) begin
+    nav_fail("no ready mark of a training result seen");
+    return;
+  end
+  nav_wait_frame_offset(NavSwapFrame, NavSwapFrame - 2000);
+  nav_set_offset(ahead, NavSwapFrame - NavSwapAim - lat_ahead);
+  nav_set_offset(spare, NavSwapFrame - NavSwapAim - lat_spare);
+  $display("[%0d] nav: window offsets %0d (beam %0d) and %0d (beam %0d)", cyc_now(),
+           nav_swap_offset[ahead], ahead, nav_swap_offset[spare], spare);
   for (int p = 0; p < N_BEAM; p++) begin
     nav_tid_last[p] = '0;
     nav_tid_changes[p] = 0;
   end
   nav_tid_on = 1;
 
-  // Wait for the handover to be queued, then mark the spare's free shadow ready
+  // Wait for the handover to be queued
   for (int k = 0; k < 1500; k++) begin
     nav_read(NAV_HO_STATUS, status);
-    if (status[28]) break;
+    if (status[28] || status[1:0] != 2'(ahead)) break;
     wait_cycles(100);
   end
   nav_read(ADDR_FRAME_NEXT_LO, frame_next);
@@ -634,37 +736,32 @@ task automatic nav_test_handover_swap();
   boundary[31:0] = frame_next;
   $display("[%0d] nav: handover queued for boundary %0d, HO_STATUS %08h", cyc_now(), boundary,
            status);
-  if (!status[28]) nav_fail("no handover queued");
-  queued = 0;
-  while (ts_now_model() + 64'd400 < boundary) begin
-    nav_read(ADDR_SHADOW_STATE, state);
-    if (state[2*spare+:2] == 2'd2) begin
-      queued = 1;
-      break;
-    end
-    if (state[2*spare+:2] == 2'd0) begin
-      bank = 1 - int'(state[16+spare]);
-      for (int e = 0; e < N_ELEM; e++)
-      axil_write(coef_addr(bank, spare, e, 0), 32'h0_2000 + 32'(64 * e), 4'hF, resp);
-      axil_write(ADDR_SHADOW_CTRL, 32'd1 << spare, 4'hF, resp);
-      $display("[%0d] nav: spare beam %0d marked ready, response %0d", cyc_now(), spare, resp);
-    end
-    wait_cycles(20);
+  if (!status[28]) begin
+    nav_fail($sformatf("no handover queued with the offsets in place, HO_STATUS %08h", status));
+    return;
   end
-  if (!queued)
-    nav_fail($sformatf("no swap of beam %0d queued before boundary %0d", spare, boundary));
 
-  // The swap applies A cycles ahead of the boundary, so the shadow is queued 60 before and in
-  // guard with the other bank 10 after it
+  // The results of both beams come while the handover is queued, so both swaps wait for it and
+  // apply A cycles ahead of the boundary
   while (ts_now_model() + 64'd60 < boundary) @(posedge clk);
   nav_read(ADDR_SHADOW_STATE, state);
-  if (state[2*spare+:2] != 2'd2)
-    nav_fail($sformatf("SHADOW_STATE %08h before the boundary, beam %0d not queued", state, spare));
   while (ts_now_model() < boundary + 64'd10) @(posedge clk);
-  nav_read(ADDR_SHADOW_STATE, status);
-  if (status[2*spare+:2] != 2'd3 || status[16+spare] == state[16+spare])
-    nav_fail($sformatf("SHADOW_STATE %08h after the boundary, beam %0d not swapped", status, spare
-             ));
+  nav_read(ADDR_SHADOW_STATE, after);
+  $display("[%0d] nav: SHADOW_STATE %08h before and %08h after the boundary", cyc_now(), state,
+           after);
+  beams[0] = ahead;
+  beams[1] = spare;
+  foreach (beams[i]) begin
+    if (state[2*beams[i]+:2] != 2'd2)
+      nav_fail($sformatf("beam %0d not queued before the boundary", beams[i]));
+    if (after[2*beams[i]+:2] != 2'd3 || after[16+beams[i]] == state[16+beams[i]])
+      nav_fail($sformatf("beam %0d not swapped on the boundary", beams[i]));
+    reg_read(beam_addr(beams[i], 16'h30), train_stat);
+    $display("[%0d] nav: beam %0d TRAIN_STAT %08h", cyc_now(), beams[i], train_stat);
+    if (train_stat[10:9] != 2'b00)
+      nav_fail($sformatf("beam %0d swapped without adaptive weights, TRAIN_STAT %08h", beams[i],
+                         train_stat));
+  end
   wait_cycles(L_RX + 10);
   $display("[%0d] nav: port 0 tid %04h from tag %0d, port 1 %04h from %0d, boundary %0d",
            cyc_now(), nav_tid_last[0], nav_tid_change_tag[0], nav_tid_last[1],
@@ -674,7 +771,7 @@ task automatic nav_test_handover_swap();
   if (nav_tid_last[0][7:0] != 8'(spare)) nav_fail($sformatf("port 0 tid %04h", nav_tid_last[0]));
 
   // The checker compares the samples around the boundary on both paths
-  measure($sformatf("HANDOVER_SWAP %0d %0d", spare, boundary));
+  measure($sformatf("HANDOVER_SWAP %0d %0d %0d", spare, boundary, ahead));
   wait_cycles(300);
 endtask
 
