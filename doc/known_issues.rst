@@ -196,10 +196,18 @@ Targets with little margin
      - The default build (``nav_mast_pass_long``, outside CI, frames of
        1 ms, 5 ms window centred on the closest approach) measures 3.90 Hz
        rms over 905 points, and the checker's recomputation from the
-       ``NCO_PHASE`` reads gives 3.85 Hz. The reduced build in CI
-       (``nav_mast_pass``) measures 3.24 Hz rms over 37 points (3.20 Hz
-       recomputed). Both use an exact mast table, so neither includes a
-       navigation position error.
+       ``NCO_PHASE`` reads gives 3.85 Hz. That run sent no training
+       sequence, so the loop ran on predictions alone. The reduced build in
+       CI (``nav_mast_pass``, four elements, frames of 80,000 samples) now
+       receives the mast's sequences at 0 dB element SNR and measures
+       21.23 Hz rms over 73 points (21.26 Hz recomputed). Both use an exact
+       mast table, so neither includes a navigation position error. The same
+       short pass at the default build, with a measurement every
+       80,000 samples, gave 101.9 Hz rms (a single run outside the lists):
+       there the weights of each training land about 8,100 samples after the
+       window, inside the second sequence at the reset ``TRAIN_SPACING``, and
+       the two-sequence residuals scattered by about 340 Hz rms against about
+       125 Hz expected from the noise alone.
 
 Checks not run yet
 ------------------
@@ -327,8 +335,13 @@ Weaknesses
        accepted in the cycle after a boundary or the one after that. The
        bits of the adaptive loop (``TRAIN_SKIP``, ``SLOT_CONFLICT``,
        ``WEAK_TRAIN``, ``FALLBACK`` and ``WEIGHTS_READY``, once a training
-       window or re-steer has been requested) and of the handover scheduler
-       in automatic mode are not predicted.
+       window or re-steer has been requested) are not predicted in manual
+       mode. In automatic mode ``FALLBACK``, ``WEIGHTS_READY`` and
+       ``HO_DONE`` are predicted from the logged solver results, ready marks
+       and handover maps, and ``WEAK_TRAIN`` is open only on a fallback.
+       ``TRAIN_SKIP``, ``SLOT_CONFLICT``, ``HO_DEFER``, ``DEFER_ALARM`` and
+       ``VEL_ALARM`` stay open in automatic mode, and the navigation tests
+       check them only through their own ``INT_STAT`` reads.
    * - Counters near resets and setting changes
      - Counter reads whose value depends on where in the pipeline a sample
        is counted, near a receive reset or a counter clear, are not checked.
@@ -363,10 +376,16 @@ Weaknesses
        is taken from ``beam_mast``. The interrupt bits of the scheduler and
        the adaptive loop stay open from ``INIT`` on. A control-plane reset in
        automatic mode and a generator run stopped by software are not
-       followed by the bank check. Every training result of the navigation
-       tests, ``nav_mast_pass_long`` included, is a fallback, so the banks
-       checked in automatic mode hold steering weights and their re-steers,
-       and no adaptive weights.
+       followed by the bank check. The banks of ``nav_handover_swap``,
+       ``nav_auto_pass``, ``nav_auto_interferer`` and the mast passes hold
+       adaptive weights and their re-steers, judged against the weights
+       captured from the solver. The captured weights themselves are not
+       compared with a float64 MVDR in automatic mode, because the window's
+       start and taps are not seen at the ports. An offline recomputation
+       of the two ``nav_auto`` runs from the logged element samples found
+       every window whose channel vector it could reproduce (31 of 47 and
+       31 of 47, the AHEAD beam's taps not found) within 2^-10 of the float64
+       MVDR, the largest error 4.4e-4.
    * - Long logs
      - A log longer than one window (262,144 cycles) is checked window by
        window, which runs no ``MEASURE`` line other than ``RESID_FREQ``.

@@ -155,9 +155,15 @@ generator's coefficients and shifts into the beam's shadow, marks the shadow
 ready a cycle after ``gen_ready``, frees it a cycle after ``ho_discard``, and
 takes the mast of ``m_beam_tid`` from ``beam_mast`` while ``CTRL.AUTO`` is
 set. Every ``m_beam`` and ``m_elem`` sample, the beam-state reads and
-``irq`` are then predicted as in manual mode. Only the interrupt bits of the
-scheduler and the adaptive loop (8 to 11, 14 and 16 to 19) are left open.
-Nothing in the logs is used before it has passed these checks:
+``irq`` are then predicted as in manual mode. ``FALLBACK`` is set in the
+cycle of each logged fallback result, ``WEIGHTS_READY`` in the cycle of each
+logged ``gen_ready``, and ``HO_DONE`` in the cycle where ``now`` reaches the
+timestamp of each applied handover map, so ``INT_STAT`` reads and ``irq``
+check these bits at their exact cycles. ``WEAK_TRAIN`` must stay clear after
+an adaptive result and may be set with a fallback, because the logged result
+carries no weak flag. The scheduler's own bits (8, 9, 14, 18 and 19) are
+left open from ``INIT`` on. Nothing in the logs is used before it has passed
+these checks:
 
 .. list-table::
    :header-rows: 1
@@ -304,10 +310,18 @@ the model checks every sample as described in Automatic mode.
        ``nav_stale``
    * - Handover end to end, with a bank swap on the same sample. With
        modem traffic on every port, ``MEASURE HANDOVER_SWAP`` checks that the
-       map and the swap apply together and that the 65 samples around the
-       boundary on every ``m_beam`` port and on ``m_elem`` arrive once each,
-       at constant latency and bit for bit
+       map and the swaps apply together, that the banks swapped in hold
+       adaptive weights, and that the 65 samples around the boundary on every
+       ``m_beam`` port and on ``m_elem`` arrive once each, at constant latency
+       and bit for bit
      - ``nav_handover``, ``nav_handover_swap``
+   * - A mast pass on adaptive weights, every served mast sending its
+       training sequences at 0 dB element SNR, alone and with one
+       interferer at 20 dB INR. ``MEASURE AUTO_ADAPTIVE`` checks that every
+       training of a beam on a sending mast after acquisition gave adaptive
+       weights, and the bench checks through ``INT_STAT`` that no training
+       fell back from the fourth frame to the handover
+     - ``nav_auto_pass``, ``nav_auto_interferer``
    * - Command sources meeting on the sequencer (handover, then tracker,
        then software, one a cycle)
      - ``nav_contention``
@@ -318,6 +332,35 @@ the model checks every sample as described in Automatic mode.
    * - Residual frequency through zero Doppler
      - ``nav_mast_pass`` (reduced build), ``nav_mast_pass_long`` (default
        build, outside CI)
+
+In the automatic-mode tests every mast that a beam serves at ``INIT`` sends
+its two sequences per frame in its own training slot, with the beam's window
+offset, so each training ends in adaptive weights. The bank of every
+generator run is judged against the weights captured from the solver (the
+``W`` line) under the generator's rules, every ``m_beam`` and ``m_elem``
+sample is compared bit for bit, and the solver's own float64 check is left to
+the adaptive tests and the solver testbench. ``nav_handover_swap`` first
+measures, through ``SHADOW_STATE``, how long the AHEAD beam and the next
+spare take from their window offset to the ready mark, and then moves both
+windows so that the results land about 700 samples before a boundary. The
+results of the frame in which the handover is queued are then swapped with
+the handover's timestamp, and both banks switch on the map's sample.
+``nav_auto_pass`` and ``nav_auto_interferer`` set ``TRAIN_SPACING`` to 4,000
+samples, because at 16 elements and four beams the new weights land about
+8,000 samples after the window and would fall inside the second sequence at
+the reset spacing. A beam has acquired its mast once a window's peak has
+passed its detection test and the next window, which uses the moved lag, has
+reported its measurement. Before that the channel vector is taken at the
+predicted lag, which can lie a sample off the mast's peak, and a training may
+then be weak by the specification (with the 20 dB interferer the float64
+model finds the far spare's second training 3.4% below ``Q_THRESH x E_ref``).
+
+``nav_mast_pass`` sends the mast's sequences at 0 dB element SNR to a build
+of four elements, in frames of 80,000 samples with the loop gains of
+``alpha`` 0.5 and ``beta`` 0.125, four measurements per acquisition and
+twelve frames before the window. Shorter frames cannot be given these gains
+within the 16-bit ``KP`` field, and the loop's frequency noise grows with the
+frame rate, so at frames of 20,000 samples the same scene gave 92 Hz rms.
 
 ``nav_contention`` places the three sources in one cycle. A timestamp load
 puts a multiple of 2^18, where the tracker posts a prediction-only load of

@@ -20,9 +20,22 @@ READY = 1
 COEF_MASK = 0x3FFFF
 RX_SHIFT_MASK = 0x1F
 
-# Interrupt bits that the scheduler, tracker and adaptive loop set at times the model leaves open
-IRQ_OPEN_IN_AUTO = ((1 << 8) | (1 << 9) | (1 << 10) | (1 << 11) | (1 << 14) | (1 << 16)
-                    | (1 << 17) | (1 << 18) | (1 << 19))
+# Interrupt bits that the scheduler and the adaptive loop set at times the model leaves open. The
+# logged results, ready marks and handover maps fix FALLBACK, WEIGHTS_READY and HO_DONE, and
+# WEAK_TRAIN is open only on a fallback.
+IRQ_TRAIN_SKIP = 8
+IRQ_SLOT_CONFLICT = 9
+IRQ_WEAK = 10
+IRQ_FALLBACK = 11
+IRQ_HO_DEFER = 14
+IRQ_HO_DONE = 16
+IRQ_WEIGHTS_READY = 17
+IRQ_DEFER_ALARM = 18
+IRQ_VEL_ALARM = 19
+IRQ_OPEN_IN_AUTO = ((1 << IRQ_TRAIN_SKIP) | (1 << IRQ_SLOT_CONFLICT) | (1 << IRQ_HO_DEFER)
+                    | (1 << IRQ_DEFER_ALARM) | (1 << IRQ_VEL_ALARM))
+IRQ_PREDICTED_IN_AUTO = (1 << IRQ_WEAK) | (1 << IRQ_FALLBACK) | (1 << IRQ_HO_DONE) | (
+    1 << IRQ_WEIGHTS_READY)
 
 # Tracker
 TRK_PERIOD = 1 << 18
@@ -189,10 +202,39 @@ def mast_changes(control, log, n_beam):
 
 
 def open_irq(control, first):
-    """Leave the scheduler's and adaptive loop's interrupt bits open from INIT on."""
+    """Leave the scheduler's own interrupt bits open from INIT on, and place the events of the
+    logged solver results, ready marks and committed handovers."""
     maybe = control.interrupts.maybe
     for index in range(max(first - control.start, 0), len(maybe)):
         maybe[index] |= IRQ_OPEN_IN_AUTO
+    state = control.auto
+    if state is None:
+        return
+    start, stop = control.start, control.stop
+
+    # Solver results and ready marks, each in the cycle it was logged
+    for entry in state.log.runs:
+        cycle = entry[0]
+        if entry[1] != "W" or not start <= cycle <= stop:
+            continue
+        if entry[3]:
+            control.hw_event(IRQ_FALLBACK, cycle)
+            control.hw_event(IRQ_WEAK, cycle, sure=False)
+    for cycle, items in state.log.gen.items():
+        if start <= cycle <= stop and any(item[0] == "R" for item in items):
+            control.hw_event(IRQ_WEIGHTS_READY, cycle)
+
+    # Committed handovers, in the cycle where now is the map's timestamp
+    trace = control.now_trace
+    for cycle, entries in control.applies:
+        for entry in entries:
+            if entry.source == SRC_HANDOVER and entry.kind == KIND_MAP and not entry.immediate:
+                rows = np.nonzero(trace[cycle - start:] == np.uint64(entry.ts))[0]
+                if len(rows):
+                    control.hw_event(IRQ_HO_DONE, cycle + int(rows[0]))
+                break
+    control.adapt.predicted_from = start
+    control.nav.predicted_from = start
 
 
 def check_commands(control, state, params):
@@ -316,6 +358,41 @@ def compare(prediction, tally, log=None):
     for words, where in log.measures:
         if words[0] == "HANDOVER_SWAP":
             measure_handover_swap(words, where, log, prediction, tally)
+        elif words[0] == "AUTO_ADAPTIVE":
+            measure_adaptive(words, prediction, tally)
+
+
+def measure_adaptive(words, prediction, tally):
+    """MEASURE AUTO_ADAPTIVE beam first last: every solver result of the beam in the bench cycles
+    first to last after acquisition was adaptive, and there was at least one. The beam has
+    acquired once a window's peak passed its detection test and the next window, which uses the
+    moved lag, has reported its measurement."""
+    try:
+        beam, first, last = int(words[1]), int(words[2]), int(words[3])
+    except (ValueError, IndexError):
+        tally.fail(-1, "MEASURE AUTO_ADAPTIVE", "beam first last", " ".join(words))
+        return
+    meas = sorted({(entry[0], entry[2]) for state in prediction.auto for entry in state.log.meas
+                   if entry[1] == beam and first <= entry[0] <= last})
+    detected = [index for index, (_, peak) in enumerate(meas) if peak]
+    acquired = meas[detected[0] + 1][0] if detected and detected[0] + 1 < len(meas) else None
+    if acquired is None:
+        tally.fail(first, "acquisition of beam %d" % beam, "a detected peak and a later window",
+                   "none")
+        return
+    results = sorted({(entry[0], entry[3]) for state in prediction.auto
+                      for entry in state.log.runs
+                      if entry[1] == "W" and entry[2] == beam and acquired < entry[0] <= last})
+    fallbacks = [cycle for cycle, fallback in results if fallback]
+    print("measure: AUTO_ADAPTIVE beam %d: acquired in cycle %d, %d results up to cycle %d, "
+          "%d fallbacks%s" % (beam, acquired, len(results), last, len(fallbacks),
+                              " (cycles %s)" % fallbacks[:8] if fallbacks else ""))
+    if not results:
+        tally.fail(first, "results of beam %d" % beam, "at least one", "none")
+    elif fallbacks:
+        tally.fail(fallbacks[0], "result of beam %d" % beam, "adaptive weights", "a fallback")
+    else:
+        tally.ok()
 
 
 # ---------------------------------------------------------------------------
@@ -698,7 +775,7 @@ def directions_near(changes, cycle, slack=3):
 # ---------------------------------------------------------------------------
 # A handover and a bank swap on one sample
 
-MEASURES = ("HANDOVER_SWAP",)
+MEASURES = ("HANDOVER_SWAP", "AUTO_ADAPTIVE")
 AROUND = 32
 
 

@@ -603,7 +603,11 @@ class NavRegs:
         return done[-1] if done else None
 
     def int_stat_mask(self, cycle):
-        return IRQ_HANDOVER if self.auto(cycle) else 0
+        if not self.auto(cycle):
+            return 0
+        if getattr(self, "predicted_from", None) is not None and cycle >= self.predicted_from:
+            return IRQ_HANDOVER & ~(1 << 16)
+        return IRQ_HANDOVER
 
 
 # ---------------------------------------------------------------------------

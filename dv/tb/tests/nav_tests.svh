@@ -1514,6 +1514,105 @@ task automatic nav_test_mast_pass(input int window_cycles, input int frame_len, 
   end else measure("RESID_FREQ none 50.0 0");
 endtask
 
+// Mast pass in automatic mode on adaptive weights: every served mast sends its training sequences
+// at 0 dB element SNR, optionally with one interferer, and the train passes the AHEAD mast
+localparam int NavAutoFrame = 16384;
+localparam int NavAutoSpacing = 4000;
+localparam int NavAutoFrames = 13;
+localparam int NavIrqTrainSkip = 8;
+localparam int NavIrqSlotConflict = 9;
+localparam int NavIrqWeak = 10;
+localparam int NavIrqFallback = 11;
+localparam int NavIrqWeightsReady = 17;
+
+task automatic nav_test_auto_pass(input real inr_db);
+  logic [31:0] status;
+  logic [31:0] stat;
+  logic [31:0] train_stat;
+  logic [31:0] map_before;
+  real level;
+  real kp;
+  real ki;
+  longint handover_cycle;
+  longint start;
+  int m0;
+
+  if (N_BEAM < 3) begin
+    nav_fail("automatic mode needs three beams");
+    return;
+  end
+  nav_start();
+  m0 = 3;
+  expect_outputs_per_valid(0);
+  max_cycles = cyc_now() + 64'(NavAutoFrame) * 64'(NavAutoFrames + 2);
+
+  // Lower the reference level with an interferer, so that its peaks stay inside the converters
+  level = (inr_db > 0.0) ? -36.0 : -12.0;
+  elem_plane_clear();
+  if (inr_db > 0.0) elem_wave_source(0.5, 0.866, inr_db, 0.0, 0.0, 28.0e9, 0);
+  elem_plane_waves(level, 0.0, 16);
+  nav_write_sequences(m0);
+
+  // Send the second sequence before the new weights land, about 8,000 samples after the window
+  // at 16 elements, so that the swap does not fall inside it
+  reg_write(NAV_TRAIN_SPACING, 32'(NavAutoSpacing));
+
+  // Loop gains for alpha 0.5 and beta 0.125 per frame where the fields allow
+  kp = 0.5 / (real'(NavAutoFrame) / 4294967296.0);
+  ki = 0.125 / (real'(NavAutoFrame) / 4294967296.0);
+  if (kp > 65535.0) kp = 65535.0;
+  reg_write(NAV_TRK_GAIN, {16'($rtoi(ki)), 16'($rtoi(kp))});
+  reg_write(NAV_TRK_ACQ, {16'hFFFF, 16'($rtoi(4294967296.0 / real'(NavAutoFrame) / 5.0))});
+
+  // The train passes mast 3 after about nine frames
+  nav_auto_bringup(m0, 350.0 / 3.6, 100.0 * real'(m0) - 0.020, NavAutoFrame, 32'h2F20_0801, 4'h0);
+  nav_read(ADDR_BEAM_MAP, map_before);
+  for (int b = 0; b < N_BEAM; b++) nav_swap_offset[b] = 1000;
+  nav_place_masts(m0);
+  mast_frames(longint'(nav_frame_cyc), longint'(NavAutoFrame), longint'(NavAutoSpacing));
+  reg_write(ADDR_INT_STAT, 32'hFFFF_FFFF);
+
+  // Signal the adaptive loop's results and the handover, so the model sees irq at each event
+  reg_write(ADDR_INT_SIG_EN, (32'd1 << NavIrqWeak) | (32'd1 << NavIrqFallback) |
+            (32'd1 << NAV_IRQ_HO_DONE) | (32'd1 << NavIrqWeightsReady));
+  start = longint'(cyc_now());
+
+  // Every training from the third window up to the handover gives adaptive weights. A beam's
+  // first windows use the predicted lag, and the lag moves to the detected peak only after them.
+  handover_cycle = -1;
+  for (int k = 0; k < NavAutoFrames; k++) begin
+    nav_wait_frame_offset(NavAutoFrame, NavAutoFrame - 3000);
+    nav_read(NAV_HO_STATUS, status);
+    nav_read(ADDR_INT_STAT, stat);
+    $display("[%0d] nav: frame %0d HO_STATUS %08h INT_STAT %08h", cyc_now(), k, status, stat);
+    if (k == 2) reg_write(ADDR_INT_STAT, (32'd1 << NavIrqWeak) | (32'd1 << NavIrqFallback));
+    if (handover_cycle < 0 && status[1:0] != map_before[1:0]) begin
+      handover_cycle = longint'(cyc_now());
+      if (stat[NavIrqWeak] || stat[NavIrqFallback] || stat[NavIrqTrainSkip] ||
+          stat[NavIrqSlotConflict])
+        nav_fail($sformatf("INT_STAT %08h before the handover, a training fell back or was lost",
+                           stat));
+      if (!stat[NavIrqWeightsReady]) nav_fail("no WEIGHTS_READY before the handover");
+    end
+    reg_write(ADDR_INT_STAT, (32'd1 << NavIrqWeightsReady) | (32'd1 << NAV_IRQ_HO_DONE));
+  end
+  reg_write(ADDR_INT_SIG_EN, 32'd0);
+  for (int b = 0; b < N_BEAM; b++) begin
+    reg_read(beam_addr(b, 16'h30), train_stat);
+    $display("[%0d] nav: beam %0d TRAIN_STAT %08h", cyc_now(), b, train_stat);
+  end
+  if (handover_cycle < 0) begin
+    nav_fail("no handover in the pass");
+    return;
+  end
+
+  // The BEHIND beam is released to a mast that does not send at the handover
+  for (int b = 0; b < N_BEAM; b++)
+    measure($sformatf("AUTO_ADAPTIVE %0d %0d %0d", b, start,
+                      (b == int'(map_before[3:2])) ? handover_cycle - NavAutoFrame : cyc_now()));
+  wait_cycles(300);
+endtask
+
 task automatic run_nav_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -1530,6 +1629,8 @@ task automatic run_nav_test(input string name, output bit found);
     "nav_vel_alarm": nav_test_vel_alarm();
     "nav_mast_pass": nav_test_mast_pass(160000, 80000, 12, 2);
     "nav_mast_pass_long": nav_test_mast_pass(2000000, 400000, 6, 0);
+    "nav_auto_pass": nav_test_auto_pass(0.0);
+    "nav_auto_interferer": nav_test_auto_pass(20.0);
     default: found = 0;
   endcase
   nav_stream_on = 0;
