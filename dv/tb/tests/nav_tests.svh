@@ -586,8 +586,8 @@ task automatic nav_swap_now(input int beam, input bit busy);
     nav_fail($sformatf("beam %0d marked ready with no handover queued not swapped at once", beam));
 endtask
 
-// Masts that send training sequences, one per beam: array mast b stands at the mast that beam b
-// gets at INIT, with the beam's window offset. The slots are written before the bring-up.
+// Training-sequence masts, one per beam. Array mast b stands where beam b's mast from INIT stands
+// and sends at the beam's window offset, and its slot is written before the bring-up.
 localparam int NavSwapFrame = 16384;
 localparam int NavSwapSpacing = 1000;
 localparam int NavSwapEarly = 1000;
@@ -606,7 +606,7 @@ task automatic nav_write_sequences(input int m0);
     mast_sequence(b, 256, 8000.0);
     slot = nav_init_mast(m0, b) % 4;
     for (int k = 0; k < 256; k++)
-      reg_write(16'h2000 + 16'(1024 * slot + 4 * k), mast_train_word(b, k));
+    reg_write(16'h2000 + 16'(1024 * slot + 4 * k), mast_train_word(b, k));
   end
 endtask
 
@@ -627,10 +627,9 @@ task automatic nav_set_offset(input int beam, input int offset);
   u_array.mast_offset[beam] = offset;
 endtask
 
-// Samples from a window's offset to the beam's ready mark, seen through SHADOW_STATE. A beam in
-// training has train_busy set, so no re-steer takes the shadow before the training's result. A
-// re-steer that started before the window can still hold the shadow for a few hundred cycles, so
-// the first 2000 samples are ignored.
+// Measure the samples from each window offset to the ready mark through SHADOW_STATE. A re-steer
+// that started before the window can hold the shadow for a few hundred cycles, so the first 2000
+// samples are ignored.
 task automatic nav_ready_latency(input int ahead, input int spare, output int lat_ahead,
                                  output int lat_spare);
   logic [31:0] state;
@@ -741,8 +740,7 @@ task automatic nav_test_handover_swap();
     return;
   end
 
-  // The results of both beams come while the handover is queued, so both swaps wait for it and
-  // apply A cycles ahead of the boundary
+  // Expect both swaps held for the handover and applied A cycles ahead of its boundary
   while (ts_now_model() + 64'd60 < boundary) @(posedge clk);
   nav_read(ADDR_SHADOW_STATE, state);
   while (ts_now_model() < boundary + 64'd10) @(posedge clk);
@@ -759,8 +757,8 @@ task automatic nav_test_handover_swap();
     reg_read(beam_addr(beams[i], 16'h30), train_stat);
     $display("[%0d] nav: beam %0d TRAIN_STAT %08h", cyc_now(), beams[i], train_stat);
     if (train_stat[10:9] != 2'b00)
-      nav_fail($sformatf("beam %0d swapped without adaptive weights, TRAIN_STAT %08h", beams[i],
-                         train_stat));
+      nav_fail($sformatf(
+               "beam %0d swapped without adaptive weights, TRAIN_STAT %08h", beams[i], train_stat));
   end
   wait_cycles(L_RX + 10);
   $display("[%0d] nav: port 0 tid %04h from tag %0d, port 1 %04h from %0d, boundary %0d",
@@ -1427,8 +1425,8 @@ task automatic nav_test_defer_refused();
 endtask
 
 // Residual frequency through zero Doppler: 350 km/h, mast 5 m off the track, 28 GHz, 0 dB
-task automatic nav_test_mast_pass(input int window_cycles, input int frame_len, input int lead_frames,
-                                  input int acq_shift);
+task automatic nav_test_mast_pass(input int window_cycles, input int frame_len,
+                                  input int lead_frames, input int acq_shift);
   real speed;
   real u;
   real v;
@@ -1477,8 +1475,8 @@ task automatic nav_test_mast_pass(input int window_cycles, input int frame_len, 
   if (ki > 65535.0) ki = 65535.0;
   reg_write(NAV_TRK_GAIN, {16'($rtoi(ki)), 16'($rtoi(kp))});
   reg_write(NAV_TRK_ACQ, {16'hFFFF, 16'($rtoi(4294967296.0 / real'(frame_len) / 5.0))});
-  nav_auto_bringup(3, speed, 300.0 - speed * real'(cycle0 - cyc_now()) / NAV_FS, frame_len,
-                   {1'b0, 3'(acq_shift), 28'hF20_0801}, 4'h7);
+  nav_auto_bringup(3, speed, 300.0 - speed * real'(cycle0 - cyc_now()) / NAV_FS, frame_len, {
+                   1'b0, 3'(acq_shift), 28'hF20_0801}, 4'h7);
   mast_frames(longint'(nav_frame_cyc), longint'(frame_len), 8000);
 
   // Sample the NCO frequency of the AHEAD beam by two phase reads
@@ -1514,8 +1512,8 @@ task automatic nav_test_mast_pass(input int window_cycles, input int frame_len, 
   end else measure("RESID_FREQ none 50.0 0");
 endtask
 
-// Mast pass in automatic mode on adaptive weights: every served mast sends its training sequences
-// at 0 dB element SNR, optionally with one interferer, and the train passes the AHEAD mast
+// Mast pass in automatic mode on adaptive weights, every served mast sending at 0 dB element SNR,
+// optionally with one interferer
 localparam int NavAutoFrame = 16384;
 localparam int NavAutoSpacing = 4000;
 localparam int NavAutoFrames = 13;
@@ -1572,8 +1570,9 @@ task automatic nav_test_auto_pass(input real inr_db);
   mast_frames(longint'(nav_frame_cyc), longint'(NavAutoFrame), longint'(NavAutoSpacing));
   reg_write(ADDR_INT_STAT, 32'hFFFF_FFFF);
 
-  // Signal the adaptive loop's results and the handover, so the model sees irq at each event
-  reg_write(ADDR_INT_SIG_EN, (32'd1 << NavIrqWeak) | (32'd1 << NavIrqFallback) |
+  // Signal the adaptive loop's results and the handover
+  reg_write(ADDR_INT_SIG_EN,
+            (32'd1 << NavIrqWeak) | (32'd1 << NavIrqFallback) |
             (32'd1 << NAV_IRQ_HO_DONE) | (32'd1 << NavIrqWeightsReady));
   start = longint'(cyc_now());
 
@@ -1590,8 +1589,8 @@ task automatic nav_test_auto_pass(input real inr_db);
       handover_cycle = longint'(cyc_now());
       if (stat[NavIrqWeak] || stat[NavIrqFallback] || stat[NavIrqTrainSkip] ||
           stat[NavIrqSlotConflict])
-        nav_fail($sformatf("INT_STAT %08h before the handover, a training fell back or was lost",
-                           stat));
+        nav_fail($sformatf(
+                 "INT_STAT %08h before the handover, a training fell back or was lost", stat));
       if (!stat[NavIrqWeightsReady]) nav_fail("no WEIGHTS_READY before the handover");
     end
     reg_write(ADDR_INT_STAT, (32'd1 << NavIrqWeightsReady) | (32'd1 << NAV_IRQ_HO_DONE));
@@ -1608,8 +1607,12 @@ task automatic nav_test_auto_pass(input real inr_db);
 
   // The BEHIND beam is released to a mast that does not send at the handover
   for (int b = 0; b < N_BEAM; b++)
-    measure($sformatf("AUTO_ADAPTIVE %0d %0d %0d", b, start,
-                      (b == int'(map_before[3:2])) ? handover_cycle - NavAutoFrame : cyc_now()));
+    measure($sformatf(
+            "AUTO_ADAPTIVE %0d %0d %0d",
+            b,
+            start,
+            (b == int'(map_before[3:2])) ? handover_cycle - NavAutoFrame : cyc_now()
+            ));
   wait_cycles(300);
 endtask
 
