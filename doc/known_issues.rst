@@ -44,6 +44,21 @@ Failing tests kept in the suite
        bookkeeping of an override in the first cycle of its repetition, or
        the simulator's handling of the local variable there, and it has not
        been settled.
+   * - ``nav_mast_pass_long`` (outside CI)
+     - 575.23 Hz rms over 905 points against the 50 Hz target, now that the
+       mast's training sequences reach the array. The test sets
+       ``ACQ_SHIFT`` to 0, so acquisition ends on a single two-sequence
+       residual. Beam 0's first valid one read 367.8 Hz for a true residual
+       near 0 Hz, the next one 19.8 Hz, and tracking started with the NCO
+       about 390 Hz off, near half the 1 kHz frame rate. The measured phase
+       then alternated in sign from frame to frame (-0.33, 0.29, -0.27,
+       0.46 turns), so the loop slipped cycles through the whole window.
+       Every tracker load matched the float64 loop fed with the logged
+       measurements, and the correlator's phases and residuals of the
+       ``nav_auto_pass`` windows matched the reference model, so the
+       measurements are right and their scatter comes from the beam (see
+       White-noise gain of the adaptive beams). A run with ``ACQ_SHIFT`` 2
+       and eight frames before the window was started outside the lists.
    * - ``low_load`` at ``N_ELEM`` 32 (solver testbench)
      - At ``LOAD`` of 2^-12 with three 31 dB interferers the weight error
        reaches 2^-9.7 against the 2^-10 bound. The specification states
@@ -194,10 +209,11 @@ Targets with little margin
        share at N=32.
    * - Residual frequency error
      - The default build (``nav_mast_pass_long``, outside CI, frames of
-       1 ms, 5 ms window centred on the closest approach) measures 3.90 Hz
-       rms over 905 points, and the checker's recomputation from the
-       ``NCO_PHASE`` reads gives 3.85 Hz. That run sent no training
-       sequence, so the loop ran on predictions alone. The reduced build in
+       1 ms, 5 ms window centred on the closest approach) measured 3.90 Hz
+       rms over 905 points in an earlier run that sent no training
+       sequence, so the loop ran on predictions alone. With the sequences
+       sent it measures 575.23 Hz (see Failing tests kept in the suite).
+       The reduced build in
        CI (``nav_mast_pass``, four elements, frames of 80,000 samples) now
        receives the mast's sequences at 0 dB element SNR and measures
        21.23 Hz rms over 73 points (21.26 Hz recomputed). Both use an exact
@@ -386,16 +402,28 @@ Weaknesses
        every window whose channel vector it could reproduce (31 of 47 and
        31 of 47, the AHEAD beam's taps not found) within 2^-10 of the float64
        MVDR, the largest error 4.4e-4.
+   * - White-noise gain of the adaptive beams
+     - With one mast at 0 dB element SNR, 16 elements, no interferer and
+       ``LOAD`` at its reset value, the adaptive weights of the AHEAD beam
+       keep only 15% to 45% of the matched response (``|w^H h|^2`` against
+       ``|w|^2 |h|^2``, 3.5 to 8.4 dB below it) in ``nav_auto_pass`` and in a
+       default-build run of ``nav_mast_pass``. The 64 snapshots hold the
+       mast's own sequence, so the solve partly cancels the mast, as the
+       interface specification warns (Coefficient generator, Phase continuity
+       across a swap). The beam's measured phases are then noisier than the
+       element noise alone would make them, which widens the phase step of
+       each swap and the two-sequence residual that the tracker uses.
    * - Long logs
      - A log longer than one window (262,144 cycles) is checked window by
        window, which runs no ``MEASURE`` line other than ``RESID_FREQ``.
        ``nav_mast_pass_long`` has no modem traffic, so its check covers
-       ``s_tx_tready`` but no ``m_elem`` sample. Its last complete run
-       (``make test-long``, 22,012,483 checks passed, 2.8 GB at most) was on
-       the tree before the exact status timing and the generator's hold on
-       its shadow, and the check of those logs by the current model passed
-       again. A run on the current RTL was started and stopped at 753,000
-       cycles on a loaded machine.
+       ``s_tx_tready`` but no ``m_elem`` sample. Its last complete run on the
+       current RTL took 23 minutes of wall time on a loaded machine (about
+       20 minutes of simulation at 3,700 cycles a second and 169 s of
+       checking, 2.6 GB at most). 22,013,010 checks passed and the
+       ``RESID_FREQ`` measurement failed. The simulation needs more than the
+       runner's default limit of 900 s, so run it with ``make test-long``
+       or ``--wall-limit``.
    * - Geometry outputs
      - Angle, range, Doppler and rate are checked against float64 in the
        geometry testbench only. No port shows them, so the top level checks

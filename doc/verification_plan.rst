@@ -141,9 +141,9 @@ receive path, the transmit path and their comparisons run one window at a
 time, reading ``in.txt``, ``out.txt``, ``tx.txt`` and ``elem.txt`` forward,
 so the memory does not grow with the run. The windowed check gives the same
 results as the whole one and fails every ``MEASURE`` line other than
-``RESID_FREQ``. ``nav_mast_pass_long`` (4.4 million cycles) took 36 minutes
-on a loaded machine with ``make test-long``, at most 2.8 GB in one process,
-and its check alone at most 2.0 GB.
+``RESID_FREQ``. ``nav_mast_pass_long`` (4.4 million cycles) took 23 minutes
+on a loaded machine, at most 2.6 GB in one process, and its check alone
+169 s.
 
 Automatic mode
 ~~~~~~~~~~~~~~
