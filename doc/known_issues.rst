@@ -412,7 +412,11 @@ Weaknesses
        interface specification warns (Coefficient generator, Phase continuity
        across a swap). The beam's measured phases are then noisier than the
        element noise alone would make them, which widens the phase step of
-       each swap and the two-sequence residual that the tracker uses.
+       each swap and the two-sequence residual that the tracker uses. A
+       float64 solve of the same ``nav_auto_pass`` snapshots (every served
+       mast sending) keeps 2 to 12 dB below the matched response at the
+       reset ``LOAD`` of 2^-8 and 0.3 to 3.9 dB below it at ``LOAD`` 1.0.
+       No top-level run with a larger ``LOAD`` has been made.
    * - Long logs
      - A log longer than one window (262,144 cycles) is checked window by
        window, which runs no ``MEASURE`` line other than ``RESID_FREQ``.
