@@ -57,8 +57,12 @@ Failing tests kept in the suite
        measurements, and the correlator's phases and residuals of the
        ``nav_auto_pass`` windows matched the reference model, so the
        measurements are right and their scatter comes from the beam (see
-       White-noise gain of the adaptive beams). A run with ``ACQ_SHIFT`` 2
-       and eight frames before the window was started outside the lists.
+       White-noise gain of the adaptive beams). A run outside the lists with
+       ``ACQ_SHIFT`` 2 and eight frames before the window measured 239.44 Hz
+       rms. Its residuals on beam 0 read 1,135, 483, 160, 38, -266 and
+       -1,502 Hz in successive frames, against about 125 Hz rms that the
+       element noise alone gives, so acquisition did not settle either. The
+       cause of that scatter is not settled.
    * - ``low_load`` at ``N_ELEM`` 32 (solver testbench)
      - At ``LOAD`` of 2^-12 with three 31 dB interferers the weight error
        reaches 2^-9.7 against the 2^-10 bound. The specification states
