@@ -44,6 +44,25 @@ Failing tests kept in the suite
        bookkeeping of an override in the first cycle of its repetition, or
        the simulator's handling of the local variable there, and it has not
        been settled.
+   * - ``nav_mast_pass_long`` (outside CI)
+     - 575.23 Hz rms over 905 points against the 50 Hz target, now that the
+       mast's training sequences reach the array. The test sets
+       ``ACQ_SHIFT`` to 0, so acquisition ends on a single two-sequence
+       residual. Beam 0's first valid one read 367.8 Hz for a true residual
+       near 0 Hz, the next one 19.8 Hz, and tracking started with the NCO
+       about 390 Hz off, near half the 1 kHz frame rate. The measured phase
+       then alternated in sign from frame to frame (-0.33, 0.29, -0.27,
+       0.46 turns), so the loop slipped cycles through the whole window.
+       Every tracker load matched the float64 loop fed with the logged
+       measurements, and the correlator's phases and residuals of the
+       ``nav_auto_pass`` windows matched the reference model, so the
+       measurements are right and their scatter comes from the beam (see
+       White-noise gain of the adaptive beams). A run outside the lists with
+       ``ACQ_SHIFT`` 2 and eight frames before the window measured 239.44 Hz
+       rms. Its residuals on beam 0 read 1,135, 483, 160, 38, -266 and
+       -1,502 Hz in successive frames, against about 125 Hz rms that the
+       element noise alone gives, so acquisition did not settle either. The
+       cause of that scatter is not settled.
    * - ``low_load`` at ``N_ELEM`` 32 (solver testbench)
      - At ``LOAD`` of 2^-12 with three 31 dB interferers the weight error
        reaches 2^-9.7 against the 2^-10 bound. The specification states
@@ -194,12 +213,21 @@ Targets with little margin
        share at N=32.
    * - Residual frequency error
      - The default build (``nav_mast_pass_long``, outside CI, frames of
-       1 ms, 5 ms window centred on the closest approach) measures 3.90 Hz
-       rms over 905 points, and the checker's recomputation from the
-       ``NCO_PHASE`` reads gives 3.85 Hz. The reduced build in CI
-       (``nav_mast_pass``) measures 3.24 Hz rms over 37 points (3.20 Hz
-       recomputed). Both use an exact mast table, so neither includes a
-       navigation position error.
+       1 ms, 5 ms window centred on the closest approach) measured 3.90 Hz
+       rms over 905 points in an earlier run that sent no training
+       sequence, so the loop ran on predictions alone. With the sequences
+       sent it measures 575.23 Hz (see Failing tests kept in the suite).
+       The reduced build in
+       CI (``nav_mast_pass``, four elements, frames of 80,000 samples) now
+       receives the mast's sequences at 0 dB element SNR and measures
+       21.23 Hz rms over 73 points (21.26 Hz recomputed). Both use an exact
+       mast table, so neither includes a navigation position error. The same
+       short pass at the default build, with a measurement every
+       80,000 samples, gave 101.9 Hz rms (a single run outside the lists):
+       there the weights of each training land about 8,100 samples after the
+       window, inside the second sequence at the reset ``TRAIN_SPACING``, and
+       the two-sequence residuals scattered by about 340 Hz rms against about
+       125 Hz expected from the noise alone.
 
 Checks not run yet
 ------------------
@@ -327,8 +355,13 @@ Weaknesses
        accepted in the cycle after a boundary or the one after that. The
        bits of the adaptive loop (``TRAIN_SKIP``, ``SLOT_CONFLICT``,
        ``WEAK_TRAIN``, ``FALLBACK`` and ``WEIGHTS_READY``, once a training
-       window or re-steer has been requested) and of the handover scheduler
-       in automatic mode are not predicted.
+       window or re-steer has been requested) are not predicted in manual
+       mode. In automatic mode ``FALLBACK``, ``WEIGHTS_READY`` and
+       ``HO_DONE`` are predicted from the logged solver results, ready marks
+       and handover maps, and ``WEAK_TRAIN`` is open only on a fallback.
+       ``TRAIN_SKIP``, ``SLOT_CONFLICT``, ``HO_DEFER``, ``DEFER_ALARM`` and
+       ``VEL_ALARM`` stay open in automatic mode, and the navigation tests
+       check them only through their own ``INT_STAT`` reads.
    * - Counters near resets and setting changes
      - Counter reads whose value depends on where in the pipeline a sample
        is counted, near a receive reset or a counter clear, are not checked.
@@ -363,20 +396,42 @@ Weaknesses
        is taken from ``beam_mast``. The interrupt bits of the scheduler and
        the adaptive loop stay open from ``INIT`` on. A control-plane reset in
        automatic mode and a generator run stopped by software are not
-       followed by the bank check. Every training result of the navigation
-       tests, ``nav_mast_pass_long`` included, is a fallback, so the banks
-       checked in automatic mode hold steering weights and their re-steers,
-       and no adaptive weights.
+       followed by the bank check. The banks of ``nav_handover_swap``,
+       ``nav_auto_pass``, ``nav_auto_interferer`` and the mast passes hold
+       adaptive weights and their re-steers, judged against the weights
+       captured from the solver. The captured weights themselves are not
+       compared with a float64 MVDR in automatic mode, because the window's
+       start and taps are not seen at the ports. An offline recomputation
+       of the two ``nav_auto`` runs from the logged element samples found
+       every window whose channel vector it could reproduce (31 of 47 and
+       31 of 47, the AHEAD beam's taps not found) within 2^-10 of the float64
+       MVDR, the largest error 4.4e-4.
+   * - White-noise gain of the adaptive beams
+     - With one mast at 0 dB element SNR, 16 elements, no interferer and
+       ``LOAD`` at its reset value, the adaptive weights of the AHEAD beam
+       keep only 15% to 45% of the matched response (``|w^H h|^2`` against
+       ``|w|^2 |h|^2``, 3.5 to 8.4 dB below it) in ``nav_auto_pass`` and in a
+       default-build run of ``nav_mast_pass``. The 64 snapshots hold the
+       mast's own sequence, so the solve partly cancels the mast, as the
+       interface specification warns (Coefficient generator, Phase continuity
+       across a swap). The beam's measured phases are then noisier than the
+       element noise alone would make them, which widens the phase step of
+       each swap and the two-sequence residual that the tracker uses. A
+       float64 solve of the same ``nav_auto_pass`` snapshots (every served
+       mast sending) keeps 2 to 12 dB below the matched response at the
+       reset ``LOAD`` of 2^-8 and 0.3 to 3.9 dB below it at ``LOAD`` 1.0.
+       No top-level run with a larger ``LOAD`` has been made.
    * - Long logs
      - A log longer than one window (262,144 cycles) is checked window by
        window, which runs no ``MEASURE`` line other than ``RESID_FREQ``.
        ``nav_mast_pass_long`` has no modem traffic, so its check covers
-       ``s_tx_tready`` but no ``m_elem`` sample. Its last complete run
-       (``make test-long``, 22,012,483 checks passed, 2.8 GB at most) was on
-       the tree before the exact status timing and the generator's hold on
-       its shadow, and the check of those logs by the current model passed
-       again. A run on the current RTL was started and stopped at 753,000
-       cycles on a loaded machine.
+       ``s_tx_tready`` but no ``m_elem`` sample. Its last complete run on the
+       current RTL took 23 minutes of wall time on a loaded machine (about
+       20 minutes of simulation at 3,700 cycles a second and 169 s of
+       checking, 2.6 GB at most). 22,013,010 checks passed and the
+       ``RESID_FREQ`` measurement failed. The simulation needs more than the
+       runner's default limit of 900 s, so run it with ``make test-long``
+       or ``--wall-limit``.
    * - Geometry outputs
      - Angle, range, Doppler and rate are checked against float64 in the
        geometry testbench only. No port shows them, so the top level checks

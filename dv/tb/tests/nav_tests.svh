@@ -586,20 +586,98 @@ task automatic nav_swap_now(input int beam, input bit busy);
     nav_fail($sformatf("beam %0d marked ready with no handover queued not swapped at once", beam));
 endtask
 
-// A handover switch and a bank swap of the new AHEAD beam on one frame boundary. A shadow marked
-// ready while the handover is queued is swapped on the handover's boundary, every other swap at
-// once.
+// Training-sequence masts, one per beam. Array mast b stands where beam b's mast from INIT stands
+// and sends at the beam's window offset, and its slot is written before the bring-up.
+localparam int NavSwapFrame = 16384;
+localparam int NavSwapSpacing = 1000;
+localparam int NavSwapEarly = 1000;
+localparam int NavSwapGuess = 4000;
+localparam int NavSwapAim = 700;
+
+int nav_swap_offset[N_BEAM];
+
+function automatic int nav_init_mast(input int m0, input int beam);
+  return (beam == 0) ? m0 : (beam == 1) ? m0 - 1 : m0 + beam - 1;
+endfunction
+
+task automatic nav_write_sequences(input int m0);
+  int slot;
+  for (int b = 0; b < N_BEAM; b++) begin
+    mast_sequence(b, 256, 8000.0);
+    slot = nav_init_mast(m0, b) % 4;
+    for (int k = 0; k < 256; k++)
+    reg_write(16'h2000 + 16'(1024 * slot + 4 * k), mast_train_word(b, k));
+  end
+endtask
+
+task automatic nav_place_masts(input int m0);
+  real pos;
+  real vel;
+  u_nav.motion_at(cyc_now(), pos, vel);
+  for (int b = 0; b < N_BEAM; b++)
+    mast_pass(b, longint'(cyc_now()), pos, vel, 0.0, 100.0 * real'(nav_init_mast(m0, b)), 5.0, 0.0,
+              28.0e9, 0.0, nav_swap_offset[b]);
+  mast_frames(longint'(nav_frame_cyc), longint'(NavSwapFrame), longint'(NavSwapSpacing));
+endtask
+
+// Move a beam's window and its mast's sequences together, between two windows
+task automatic nav_set_offset(input int beam, input int offset);
+  nav_swap_offset[beam] = offset;
+  reg_write(beam_addr(beam, 16'h1C), 32'(offset));
+  u_array.mast_offset[beam] = offset;
+endtask
+
+// Measure the samples from each window offset to the ready mark through SHADOW_STATE. A re-steer
+// that started before the window can hold the shadow for a few hundred cycles, so the first 2000
+// samples are ignored.
+task automatic nav_ready_latency(input int ahead, input int spare, output int lat_ahead,
+                                 output int lat_spare);
+  logic [31:0] state;
+  logic [63:0] boundary;
+  bit seen_ahead;
+  bit seen_spare;
+  nav_wait_frame_offset(NavSwapFrame, 64);
+  boundary = ts_now_model() - 64'd64;
+  while (ts_now_model() < boundary + 64'(nav_swap_offset[ahead]) &&
+         ts_now_model() < boundary + 64'(nav_swap_offset[spare]))
+    @(posedge clk);
+  seen_ahead = 0;
+  seen_spare = 0;
+  lat_ahead  = -1;
+  lat_spare  = -1;
+  while (!(seen_ahead && seen_spare) && ts_now_model() < boundary + 64'(2 * NavSwapFrame)) begin
+    nav_read(ADDR_SHADOW_STATE, state);
+    if (!seen_ahead && ts_now_model() > boundary + 64'(nav_swap_offset[ahead] + 2000) &&
+        state[2*ahead+:2] != 2'd0) begin
+      seen_ahead = 1;
+      lat_ahead  = int'(ts_now_model() - boundary) - nav_swap_offset[ahead];
+    end
+    if (!seen_spare && ts_now_model() > boundary + 64'(nav_swap_offset[spare] + 2000) &&
+        state[2*spare+:2] != 2'd0) begin
+      seen_spare = 1;
+      lat_spare  = int'(ts_now_model() - boundary) - nav_swap_offset[spare];
+    end
+  end
+  $display("[%0d] nav: ready marks %0d (beam %0d) and %0d (beam %0d) samples after the offsets",
+           cyc_now(), lat_ahead, ahead, lat_spare, spare);
+endtask
+
+// A handover switch with bank swaps of adaptive weights on the old and the new AHEAD beam, all on
+// one frame boundary. Every other swap applies at once.
 task automatic nav_test_handover_swap();
   logic [31:0] status;
   logic [31:0] state;
+  logic [31:0] after;
   logic [31:0] map_before;
   logic [31:0] frame_next;
+  logic [31:0] train_stat;
   logic [63:0] boundary;
-  logic [1:0] resp;
   int m0;
+  int ahead;
   int spare;
-  int bank;
-  bit queued;
+  int lat_ahead;
+  int lat_spare;
+  int beams[2];
 
   if (N_BEAM < 3) begin
     nav_fail("automatic mode needs three beams");
@@ -607,26 +685,49 @@ task automatic nav_test_handover_swap();
   end
   nav_start();
   m0 = 3;
-  elem_random(100);
   expect_outputs_per_valid(0);
 
   // Modem traffic on every port, so the switch is seen on transmit too
   tx_modem_random(100, 14);
-  nav_auto_bringup(m0, 480.0, 100.0 * real'(m0) - 0.040, 16384, 32'h0020_0801, 4'hF, 0, 1);
+
+  // Noise at 0 dB element SNR, and every served mast sending in its own slot
+  elem_plane_clear();
+  elem_plane_waves(-12.0, 0.0, 16);
+  nav_write_sequences(m0);
+  reg_write(NAV_TRAIN_SPACING, 32'(NavSwapSpacing));
+  nav_auto_bringup(m0, 480.0, 100.0 * real'(m0) - 0.120, NavSwapFrame, 32'h0020_0801, 4'h0, 0, 1);
   nav_read(ADDR_BEAM_MAP, map_before);
+  ahead = int'(map_before[1:0]);
   spare = int'(map_before[5:4]);
+  for (int b = 0; b < N_BEAM; b++)
+    nav_set_offset(b, (b == ahead || b == spare) ? NavSwapGuess : NavSwapEarly);
+  nav_place_masts(m0);
+
+  // Software swaps apply at once, with and without the spare's window in flight
   nav_swap_now(spare, 0);
   nav_swap_now(spare, 1);
+
+  // Move the two beams' windows so that their results land shortly before a boundary
+  nav_ready_latency(ahead, spare, lat_ahead, lat_spare);
+  if (lat_ahead < 0 || lat_spare < 0) begin
+    nav_fail("no ready mark of a training result seen");
+    return;
+  end
+  nav_wait_frame_offset(NavSwapFrame, NavSwapFrame - 2000);
+  nav_set_offset(ahead, NavSwapFrame - NavSwapAim - lat_ahead);
+  nav_set_offset(spare, NavSwapFrame - NavSwapAim - lat_spare);
+  $display("[%0d] nav: window offsets %0d (beam %0d) and %0d (beam %0d)", cyc_now(),
+           nav_swap_offset[ahead], ahead, nav_swap_offset[spare], spare);
   for (int p = 0; p < N_BEAM; p++) begin
     nav_tid_last[p] = '0;
     nav_tid_changes[p] = 0;
   end
   nav_tid_on = 1;
 
-  // Wait for the handover to be queued, then mark the spare's free shadow ready
+  // Wait for the handover to be queued
   for (int k = 0; k < 1500; k++) begin
     nav_read(NAV_HO_STATUS, status);
-    if (status[28]) break;
+    if (status[28] || status[1:0] != 2'(ahead)) break;
     wait_cycles(100);
   end
   nav_read(ADDR_FRAME_NEXT_LO, frame_next);
@@ -634,37 +735,31 @@ task automatic nav_test_handover_swap();
   boundary[31:0] = frame_next;
   $display("[%0d] nav: handover queued for boundary %0d, HO_STATUS %08h", cyc_now(), boundary,
            status);
-  if (!status[28]) nav_fail("no handover queued");
-  queued = 0;
-  while (ts_now_model() + 64'd400 < boundary) begin
-    nav_read(ADDR_SHADOW_STATE, state);
-    if (state[2*spare+:2] == 2'd2) begin
-      queued = 1;
-      break;
-    end
-    if (state[2*spare+:2] == 2'd0) begin
-      bank = 1 - int'(state[16+spare]);
-      for (int e = 0; e < N_ELEM; e++)
-      axil_write(coef_addr(bank, spare, e, 0), 32'h0_2000 + 32'(64 * e), 4'hF, resp);
-      axil_write(ADDR_SHADOW_CTRL, 32'd1 << spare, 4'hF, resp);
-      $display("[%0d] nav: spare beam %0d marked ready, response %0d", cyc_now(), spare, resp);
-    end
-    wait_cycles(20);
+  if (!status[28]) begin
+    nav_fail($sformatf("no handover queued with the offsets in place, HO_STATUS %08h", status));
+    return;
   end
-  if (!queued)
-    nav_fail($sformatf("no swap of beam %0d queued before boundary %0d", spare, boundary));
 
-  // The swap applies A cycles ahead of the boundary, so the shadow is queued 60 before and in
-  // guard with the other bank 10 after it
+  // Expect both swaps held for the handover and applied A cycles ahead of its boundary
   while (ts_now_model() + 64'd60 < boundary) @(posedge clk);
   nav_read(ADDR_SHADOW_STATE, state);
-  if (state[2*spare+:2] != 2'd2)
-    nav_fail($sformatf("SHADOW_STATE %08h before the boundary, beam %0d not queued", state, spare));
   while (ts_now_model() < boundary + 64'd10) @(posedge clk);
-  nav_read(ADDR_SHADOW_STATE, status);
-  if (status[2*spare+:2] != 2'd3 || status[16+spare] == state[16+spare])
-    nav_fail($sformatf("SHADOW_STATE %08h after the boundary, beam %0d not swapped", status, spare
-             ));
+  nav_read(ADDR_SHADOW_STATE, after);
+  $display("[%0d] nav: SHADOW_STATE %08h before and %08h after the boundary", cyc_now(), state,
+           after);
+  beams[0] = ahead;
+  beams[1] = spare;
+  foreach (beams[i]) begin
+    if (state[2*beams[i]+:2] != 2'd2)
+      nav_fail($sformatf("beam %0d not queued before the boundary", beams[i]));
+    if (after[2*beams[i]+:2] != 2'd3 || after[16+beams[i]] == state[16+beams[i]])
+      nav_fail($sformatf("beam %0d not swapped on the boundary", beams[i]));
+    reg_read(beam_addr(beams[i], 16'h30), train_stat);
+    $display("[%0d] nav: beam %0d TRAIN_STAT %08h", cyc_now(), beams[i], train_stat);
+    if (train_stat[10:9] != 2'b00)
+      nav_fail($sformatf(
+               "beam %0d swapped without adaptive weights, TRAIN_STAT %08h", beams[i], train_stat));
+  end
   wait_cycles(L_RX + 10);
   $display("[%0d] nav: port 0 tid %04h from tag %0d, port 1 %04h from %0d, boundary %0d",
            cyc_now(), nav_tid_last[0], nav_tid_change_tag[0], nav_tid_last[1],
@@ -674,7 +769,7 @@ task automatic nav_test_handover_swap();
   if (nav_tid_last[0][7:0] != 8'(spare)) nav_fail($sformatf("port 0 tid %04h", nav_tid_last[0]));
 
   // The checker compares the samples around the boundary on both paths
-  measure($sformatf("HANDOVER_SWAP %0d %0d", spare, boundary));
+  measure($sformatf("HANDOVER_SWAP %0d %0d %0d", spare, boundary, ahead));
   wait_cycles(300);
 endtask
 
@@ -1330,7 +1425,8 @@ task automatic nav_test_defer_refused();
 endtask
 
 // Residual frequency through zero Doppler: 350 km/h, mast 5 m off the track, 28 GHz, 0 dB
-task automatic nav_test_mast_pass(input int window_cycles, input int frame_len);
+task automatic nav_test_mast_pass(input int window_cycles, input int frame_len,
+                                  input int lead_frames, input int acq_shift);
   real speed;
   real u;
   real v;
@@ -1356,7 +1452,7 @@ task automatic nav_test_mast_pass(input int window_cycles, input int frame_len);
   end
   nav_start();
   speed  = 350.0 / 3.6;
-  cycle0 = cyc_now() + 64'(window_cycles / 2) + 64'(6 * frame_len);
+  cycle0 = cyc_now() + 64'(window_cycles / 2) + 64'(lead_frames) * 64'(frame_len);
 
   // Raise the watchdog to the end of the window plus one frame, for the long runs only
   if (max_cycles < cycle0 + 64'(window_cycles / 2) + 64'(frame_len))
@@ -1364,7 +1460,7 @@ task automatic nav_test_mast_pass(input int window_cycles, input int frame_len);
 
   // Mast 3 at 300 m, the train reaching its closest approach at cycle0
   elem_plane_clear();
-  mast_sequence(0, 256, 0.5);
+  mast_sequence(0, 256, 8000.0);
   mast_pass(0, longint'(cycle0), 300.0, speed, 0.0, 300.0, 5.0, 0.0, 28.0e9, 0.0, 1000);
   elem_plane_waves(-12.0, 0.0, 16);
 
@@ -1379,8 +1475,8 @@ task automatic nav_test_mast_pass(input int window_cycles, input int frame_len);
   if (ki > 65535.0) ki = 65535.0;
   reg_write(NAV_TRK_GAIN, {16'($rtoi(ki)), 16'($rtoi(kp))});
   reg_write(NAV_TRK_ACQ, {16'hFFFF, 16'($rtoi(4294967296.0 / real'(frame_len) / 5.0))});
-  nav_auto_bringup(3, speed, 300.0 - speed * real'(cycle0 - cyc_now()) / NAV_FS, frame_len,
-                   32'h0F20_0801, 4'h7);
+  nav_auto_bringup(3, speed, 300.0 - speed * real'(cycle0 - cyc_now()) / NAV_FS, frame_len, {
+                   1'b0, 3'(acq_shift), 28'hF20_0801}, 4'h7);
   mast_frames(longint'(nav_frame_cyc), longint'(frame_len), 8000);
 
   // Sample the NCO frequency of the AHEAD beam by two phase reads
@@ -1416,6 +1512,110 @@ task automatic nav_test_mast_pass(input int window_cycles, input int frame_len);
   end else measure("RESID_FREQ none 50.0 0");
 endtask
 
+// Mast pass in automatic mode on adaptive weights, every served mast sending at 0 dB element SNR,
+// optionally with one interferer
+localparam int NavAutoFrame = 16384;
+localparam int NavAutoSpacing = 4000;
+localparam int NavAutoFrames = 13;
+localparam int NavIrqTrainSkip = 8;
+localparam int NavIrqSlotConflict = 9;
+localparam int NavIrqWeak = 10;
+localparam int NavIrqFallback = 11;
+localparam int NavIrqWeightsReady = 17;
+
+task automatic nav_test_auto_pass(input real inr_db);
+  logic [31:0] status;
+  logic [31:0] stat;
+  logic [31:0] train_stat;
+  logic [31:0] map_before;
+  real level;
+  real kp;
+  real ki;
+  longint handover_cycle;
+  longint start;
+  int m0;
+
+  if (N_BEAM < 3) begin
+    nav_fail("automatic mode needs three beams");
+    return;
+  end
+  nav_start();
+  m0 = 3;
+  expect_outputs_per_valid(0);
+  max_cycles = cyc_now() + 64'(NavAutoFrame) * 64'(NavAutoFrames + 2);
+
+  // Lower the reference level with an interferer, so that its peaks stay inside the converters
+  level = (inr_db > 0.0) ? -36.0 : -12.0;
+  elem_plane_clear();
+  if (inr_db > 0.0) elem_wave_source(0.5, 0.866, inr_db, 0.0, 0.0, 28.0e9, 0);
+  elem_plane_waves(level, 0.0, 16);
+  nav_write_sequences(m0);
+
+  // Send the second sequence before the new weights land, about 8,000 samples after the window
+  // at 16 elements, so that the swap does not fall inside it
+  reg_write(NAV_TRAIN_SPACING, 32'(NavAutoSpacing));
+
+  // Loop gains for alpha 0.5 and beta 0.125 per frame where the fields allow
+  kp = 0.5 / (real'(NavAutoFrame) / 4294967296.0);
+  ki = 0.125 / (real'(NavAutoFrame) / 4294967296.0);
+  if (kp > 65535.0) kp = 65535.0;
+  reg_write(NAV_TRK_GAIN, {16'($rtoi(ki)), 16'($rtoi(kp))});
+  reg_write(NAV_TRK_ACQ, {16'hFFFF, 16'($rtoi(4294967296.0 / real'(NavAutoFrame) / 5.0))});
+
+  // The train passes mast 3 after about nine frames
+  nav_auto_bringup(m0, 350.0 / 3.6, 100.0 * real'(m0) - 0.020, NavAutoFrame, 32'h2F20_0801, 4'h0);
+  nav_read(ADDR_BEAM_MAP, map_before);
+  for (int b = 0; b < N_BEAM; b++) nav_swap_offset[b] = 1000;
+  nav_place_masts(m0);
+  mast_frames(longint'(nav_frame_cyc), longint'(NavAutoFrame), longint'(NavAutoSpacing));
+  reg_write(ADDR_INT_STAT, 32'hFFFF_FFFF);
+
+  // Signal the adaptive loop's results and the handover
+  reg_write(ADDR_INT_SIG_EN,
+            (32'd1 << NavIrqWeak) | (32'd1 << NavIrqFallback) |
+            (32'd1 << NAV_IRQ_HO_DONE) | (32'd1 << NavIrqWeightsReady));
+  start = longint'(cyc_now());
+
+  // Every training from the third window up to the handover gives adaptive weights. A beam's
+  // first windows use the predicted lag, and the lag moves to the detected peak only after them.
+  handover_cycle = -1;
+  for (int k = 0; k < NavAutoFrames; k++) begin
+    nav_wait_frame_offset(NavAutoFrame, NavAutoFrame - 3000);
+    nav_read(NAV_HO_STATUS, status);
+    nav_read(ADDR_INT_STAT, stat);
+    $display("[%0d] nav: frame %0d HO_STATUS %08h INT_STAT %08h", cyc_now(), k, status, stat);
+    if (k == 2) reg_write(ADDR_INT_STAT, (32'd1 << NavIrqWeak) | (32'd1 << NavIrqFallback));
+    if (handover_cycle < 0 && status[1:0] != map_before[1:0]) begin
+      handover_cycle = longint'(cyc_now());
+      if (stat[NavIrqWeak] || stat[NavIrqFallback] || stat[NavIrqTrainSkip] ||
+          stat[NavIrqSlotConflict])
+        nav_fail($sformatf(
+                 "INT_STAT %08h before the handover, a training fell back or was lost", stat));
+      if (!stat[NavIrqWeightsReady]) nav_fail("no WEIGHTS_READY before the handover");
+    end
+    reg_write(ADDR_INT_STAT, (32'd1 << NavIrqWeightsReady) | (32'd1 << NAV_IRQ_HO_DONE));
+  end
+  reg_write(ADDR_INT_SIG_EN, 32'd0);
+  for (int b = 0; b < N_BEAM; b++) begin
+    reg_read(beam_addr(b, 16'h30), train_stat);
+    $display("[%0d] nav: beam %0d TRAIN_STAT %08h", cyc_now(), b, train_stat);
+  end
+  if (handover_cycle < 0) begin
+    nav_fail("no handover in the pass");
+    return;
+  end
+
+  // The BEHIND beam is released to a mast that does not send at the handover
+  for (int b = 0; b < N_BEAM; b++)
+    measure($sformatf(
+            "AUTO_ADAPTIVE %0d %0d %0d",
+            b,
+            start,
+            (b == int'(map_before[3:2])) ? handover_cycle - NavAutoFrame : cyc_now()
+            ));
+  wait_cycles(300);
+endtask
+
 task automatic run_nav_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -1430,8 +1630,10 @@ task automatic run_nav_test(input string name, output bit found);
     "nav_defer": nav_test_defer();
     "nav_defer_refused": nav_test_defer_refused();
     "nav_vel_alarm": nav_test_vel_alarm();
-    "nav_mast_pass": nav_test_mast_pass(80000, 20000);
-    "nav_mast_pass_long": nav_test_mast_pass(2000000, 400000);
+    "nav_mast_pass": nav_test_mast_pass(160000, 80000, 12, 2);
+    "nav_mast_pass_long": nav_test_mast_pass(2000000, 400000, 6, 0);
+    "nav_auto_pass": nav_test_auto_pass(0.0);
+    "nav_auto_interferer": nav_test_auto_pass(20.0);
     default: found = 0;
   endcase
   nav_stream_on = 0;
