@@ -194,15 +194,55 @@ waiting, issues the read first.
      - byte strobes
    * - ``reg_ack``
      - in
-     - done in this cycle, a write takes effect at the end of it
+     - done, one cycle long, from a register
    * - ``reg_rdata[31:0]``
      - in
-     - read data with ``reg_ack``
+     - read data with ``reg_ack``, 0 on an error
    * - ``reg_err``
      - in
      - ``SLVERR`` with ``reg_ack``
 
-``BVALID`` and ``RVALID`` rise in the cycle after ``reg_ack``.
+The register block drives ``reg_ack``, ``reg_rdata`` and ``reg_err`` from its
+own registers. A write has taken effect in the cycle of ``reg_ack``, and the
+slave raises ``BVALID`` or ``RVALID`` in that same cycle through a gate, then
+holds the response in its own registers until the master takes it. The slave
+also issues its next request in the ``reg_ack`` cycle.
+
+The register block takes a request in its first cycle and registers every
+signal it sends to another unit. Writes to its own registers are staged one
+cycle, so that they land with the strobes that leave the block, and every
+write of the block (including a refused one) is acknowledged two cycles after
+it is taken:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - ``reg_ack`` after the first request cycle ``c``
+     - Sample or judgement
+   * - write to the block's own registers, ``SHADOW_CTRL``, a coefficient or
+       a shift
+     - ``c + 2``
+     - judged in ``c + 1``, effect from ``c + 2``
+   * - read of the block's own registers
+     - ``c + 3``
+     - values of ``c``
+   * - coefficient read
+     - ``c + 4``
+     - the bank reads in ``c + 1``
+   * - window access (``win_ack`` in cycle ``a``)
+     - write ``a + 1``, read ``a + 2``
+     - the window's own timing, see below
+   * - ``CMD_PUSH`` with ``PUSH`` set
+     - two cycles after the judgement
+     - the sequencer's judgement
+
+The beam state judges a ``SHADOW_CTRL`` write in ``c + 1`` and returns
+``sw_ctrl_err`` in that cycle. The coefficient and shift writes are judged in
+``c + 1`` as well, on the shadow state, master select and generator hold of
+that cycle, because the generator may take a shadow in the cycle the
+registered write reaches the bank. That judgement is the one gate on the
+register block's bank write ports.
 
 Sequencer requests
 ------------------
@@ -284,7 +324,11 @@ Storage that a unit owns (training slots, snapshots, the mast table) and the
 register groups of the adaptive loop and of navigation are served through a
 window port of the same shape. The register block holds the request until
 the unit acknowledges it, so a unit whose RAM is busy with the datapath
-simply acknowledges later.
+simply acknowledges later. The register block drives every ``win_*`` signal
+from its own registers, from the cycle after the request's first cycle to the
+``win_ack`` cycle, and holds read data one cycle more before ``reg_ack``, so
+that a window read returns the values of the same cycle relative to
+``RVALID`` as a read of the block's own registers.
 
 .. list-table::
    :header-rows: 1

@@ -68,13 +68,23 @@ module lsbf_axil_slave (
   reg  [`LSBF_DATA_W-1:0] req_wdata_reg;
   reg  [             3:0] req_wstrb_reg;
 
+  // Pass a new response straight out in its acknowledge cycle
+  // The register block acknowledges from a register in the cycle in which a
+  // write takes effect, so the response leaves through a gate rather than
+  // another register to keep that cycle at the port.
+  wire                    req_done = req_reg && reg_ack;
+  wire                    b_new = req_done && req_we_reg;
+  wire                    r_new = req_done && !req_we_reg;
+  wire [             1:0] new_resp = reg_err ? `LSBF_RESP_SLVERR : `LSBF_RESP_OKAY;
+  wire                    bvalid = bvalid_reg || b_new;
+  wire                    rvalid = rvalid_reg || r_new;
+
   // Name the handshakes
   wire                    aw_fire = s_axil_awvalid && s_axil_awready;
   wire                    w_fire = s_axil_wvalid && s_axil_wready;
-  wire                    b_fire = bvalid_reg && s_axil_bready;
+  wire                    b_fire = bvalid && s_axil_bready;
   wire                    ar_fire = s_axil_arvalid && s_axil_arready;
-  wire                    r_fire = rvalid_reg && s_axil_rready;
-  wire                    req_done = req_reg && reg_ack;
+  wire                    r_fire = rvalid && s_axil_rready;
 
   // Predict buffer occupancy
   wire                    aw_full_next = aw_fire || (aw_full_reg && !b_fire);
@@ -158,30 +168,28 @@ module lsbf_axil_slave (
     end
   end
 
-  // Return the write response
+  // Hold a response the master has not taken
   always @(posedge clk) begin
     if (!rst_n) begin
       bvalid_reg <= 1'b0;
       bresp_reg  <= `LSBF_RESP_OKAY;
-    end else if (req_done && req_we_reg) begin
-      bvalid_reg <= 1'b1;
-      bresp_reg  <= reg_err ? `LSBF_RESP_SLVERR : `LSBF_RESP_OKAY;
+    end else if (b_new) begin
+      bvalid_reg <= !s_axil_bready;
+      bresp_reg  <= new_resp;
     end else if (b_fire) begin
       bvalid_reg <= 1'b0;
     end
   end
-
-  // Return the read response
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rvalid_reg <= 1'b0;
       rresp_reg  <= `LSBF_RESP_OKAY;
       rdata_reg  <= {`LSBF_DATA_W{1'b0}};
-    end else if (req_done && !req_we_reg) begin
-      rvalid_reg <= 1'b1;
-      rresp_reg  <= reg_err ? `LSBF_RESP_SLVERR : `LSBF_RESP_OKAY;
-      rdata_reg  <= reg_err ? {`LSBF_DATA_W{1'b0}} : reg_rdata;
+    end else if (r_new) begin
+      rvalid_reg <= !s_axil_rready;
+      rresp_reg  <= new_resp;
+      rdata_reg  <= reg_rdata;
     end else if (r_fire) begin
       rvalid_reg <= 1'b0;
     end
@@ -193,11 +201,11 @@ module lsbf_axil_slave (
   assign s_axil_wready  = wready_reg && rst_n;
   assign s_axil_arready = arready_reg && rst_n;
 
-  assign s_axil_bvalid  = bvalid_reg;
-  assign s_axil_bresp   = bresp_reg;
-  assign s_axil_rvalid  = rvalid_reg;
-  assign s_axil_rdata   = rdata_reg;
-  assign s_axil_rresp   = rresp_reg;
+  assign s_axil_bvalid  = bvalid;
+  assign s_axil_bresp   = bvalid_reg ? bresp_reg : new_resp;
+  assign s_axil_rvalid  = rvalid;
+  assign s_axil_rdata   = rvalid_reg ? rdata_reg : reg_rdata;
+  assign s_axil_rresp   = rvalid_reg ? rresp_reg : new_resp;
 
   assign reg_req        = req_reg;
   assign reg_we         = req_we_reg;

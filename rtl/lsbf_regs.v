@@ -118,18 +118,17 @@ module lsbf_regs #(
 
   localparam DW = `LSBF_DATA_W;
 
-  // Track push and read progress
+  // Track push progress
   wire push_start;
-  wire push_busy;
   wire push_done;
   wire push_refused;
-  reg  rd_s1_valid_reg;
-  reg  rd_s2_valid_reg;
 
-  // Find the first cycle of each request
-  wire rd_busy = rd_s1_valid_reg || rd_s2_valid_reg;
-  wire wr_go = reg_req && reg_we && !push_busy;
-  wire rd_go = reg_req && !reg_we && !rd_busy;
+  // Take each request once, in its first cycle
+  reg  busy_reg;
+  reg  ack_reg;
+  wire start = reg_req && !busy_reg;
+  wire wr_go = start && reg_we;
+  wire rd_go = start && !reg_we;
 
   // Decode the window
   localparam NW = `LSBF_N_WIN;
@@ -172,12 +171,25 @@ module lsbf_regs #(
   wire beam_err;
   wire elem_err;
   wire coef_err;
+  wire coef_refused;
+  wire shift_refused;
   wire [DW-1:0] glb_word;
   wire [DW-1:0] beam_word;
   wire [DW-1:0] elem_word;
 
   wire acc_err = sel_none || (sel_glb && glb_err) || (sel_beam && beam_err) ||
       (sel_elem && elem_err) || (sel_coef && coef_err);
+
+  // Keep the written data for the interrupt registers, which take it a cycle later
+  reg [`LSBF_IRQ_W-1:0] wdata_s1_reg;
+  reg [`LSBF_IRQ_W-1:0] wmask_s1_reg;
+
+  always @(posedge clk) begin
+    if (wr_go) begin
+      wdata_s1_reg <= reg_wdata[`LSBF_IRQ_W-1:0];
+      wmask_s1_reg <= wmask[`LSBF_IRQ_W-1:0];
+    end
+  end
 
   // Connect interrupt register strobes
   wire int_stat_we;
@@ -223,7 +235,6 @@ module lsbf_regs #(
       .sw_ctrl_we    (sw_ctrl_we),
       .sw_ready      (sw_ready),
       .sw_discard    (sw_discard),
-      .sw_ctrl_err   (sw_ctrl_err),
       .sw_req_valid  (sw_req_valid),
       .sw_req_ready  (sw_req_ready),
       .sw_req_kind   (sw_req_kind),
@@ -244,7 +255,6 @@ module lsbf_regs #(
       .ev_cancel     (ev_cancel),
       .cancel_num    (cancel_num),
       .push_start    (push_start),
-      .push_busy     (push_busy),
       .push_done     (push_done),
       .push_refused  (push_refused),
       .int_stat      (int_stat),
@@ -276,6 +286,7 @@ module lsbf_regs #(
       .nco_freq         (nco_freq),
       .nco_rate         (nco_rate),
       .nco_phase        (nco_phase),
+      .shift_refused    (shift_refused),
       .shift_wr_en      (shift_wr_en),
       .shift_wr_bank    (shift_wr_bank),
       .shift_wr_beam    (shift_wr_beam),
@@ -317,13 +328,15 @@ module lsbf_regs #(
       .N_BEAM(N_BEAM),
       .N_TAP (N_TAP)
   ) u_coef (
+      .clk         (clk),
+      .rst_n       (rst_n),
       .wr_en       (wr_go && sel_coef),
       .rd_en       (rd_go && sel_coef),
-      .we          (reg_we),
       .addr        (reg_addr[13:2]),
       .wdata       (reg_wdata[`LSBF_COEF_FIELD]),
       .wstrb       (reg_wstrb[`LSBF_COEF_STRB_W-1:0]),
       .err         (coef_err),
+      .wr_refused  (coef_refused),
       .master_sel  (master_sel),
       .shadow_state(shadow_state),
       .gen_hold    (gen_hold),
@@ -351,98 +364,58 @@ module lsbf_regs #(
       .stat_en_we (int_stat_en_we),
       .sig_en_we  (int_sig_en_we),
       .force_we   (int_force_we),
-      .wdata      (reg_wdata[`LSBF_IRQ_W-1:0]),
-      .wmask      (wmask[`LSBF_IRQ_W-1:0]),
+      .wdata      (wdata_s1_reg[`LSBF_IRQ_W-1:0]),
+      .wmask      (wmask_s1_reg[`LSBF_IRQ_W-1:0]),
       .int_stat   (int_stat),
       .int_stat_en(int_stat_en),
       .int_sig_en (int_sig_en),
       .irq        (irq)
   );
 
-  // Pipeline reads over two wait states
-  reg [DW-1:0] glb_s1_reg;
-  reg [DW-1:0] beam_s1_reg;
-  reg [DW-1:0] elem_s1_reg;
-  reg err_s1_reg;
-  reg coef_s1_reg;
-  reg [DW-1:0] word_s2_reg;
-  reg err_s2_reg;
-  reg coef_s2_reg;
+  // Acknowledge a write two cycles after it starts, when it takes effect
+  // Strobes that leave the block (counter clear, shadow control, coefficient
+  // and shift writes) are registered once, and the beam state and the banks
+  // judge them in the cycle after, so every write of the block waits for that
+  // judgement to keep one write latency.
+  wire wr_shadow = sel_glb && glb_off == `LSBF_REG_SHADOW_CTRL;
 
-  // Wait for the bank's data on coefficient reads
-
-  reg win_s2_reg;
-  reg win_rd_done_reg;
-  wire rd_ack = rd_s2_valid_reg && (coef_s2_reg ? coef_rd_valid : (!win_s2_reg || win_rd_done_reg));
-
-  // Hold unit window requests until acknowledged
-  reg [DW-1:0] win_rd_data_reg;
-  reg win_rd_err_reg;
-  reg win_s1_reg;
-  reg [DW-1:0] win_pick_data;
-  reg win_pick_err;
-  integer w;
-
-  wire win_hit_ack = (win_ack & sel_win) != {NW{1'b0}};
-
-  always @* begin
-    win_pick_data = {DW{1'b0}};
-    win_pick_err  = 1'b0;
-    for (w = 0; w < NW; w = w + 1) begin
-      if (sel_win[w]) begin
-        win_pick_data = win_pick_data | win_rdata[w*DW+:DW];
-        win_pick_err  = win_pick_err | win_err[w];
-      end
-    end
-  end
+  reg late_reg;
+  reg late_err_reg;
+  reg late_shadow_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      win_rd_done_reg <= 1'b0;
-      win_s1_reg      <= 1'b0;
-      win_s2_reg      <= 1'b0;
+      late_reg        <= 1'b0;
+      late_err_reg    <= 1'b0;
+      late_shadow_reg <= 1'b0;
     end else begin
-      if (rd_ack) win_rd_done_reg <= 1'b0;
-      else if (reg_req && !reg_we && win_hit_ack) win_rd_done_reg <= 1'b1;
-      if (rd_go) win_s1_reg <= sel_any_win;
-      if (rd_s1_valid_reg) win_s2_reg <= win_s1_reg;
+      late_reg        <= wr_go && !push_start && !sel_any_win;
+      late_err_reg    <= acc_err;
+      late_shadow_reg <= wr_shadow && !acc_err;
     end
   end
 
-  always @(posedge clk) begin
-    if (reg_req && !reg_we && win_hit_ack) begin
-      win_rd_data_reg <= win_pick_err ? {DW{1'b0}} : win_pick_data;
-      win_rd_err_reg  <= win_pick_err;
-    end
-  end
-
-  assign win_req = sel_win & {NW{reg_req && (reg_we ? !push_busy : !win_rd_done_reg)}};
-  assign win_we = reg_we;
-  assign win_addr = {reg_addr[`LSBF_ADDR_WORD], 2'b00};
-  assign win_wdata = reg_wdata;
-  assign win_wmask = wmask;
+  // Pipeline own reads over two stages
+  reg [DW-1:0] glb_s1_reg;
+  reg [DW-1:0] beam_s1_reg;
+  reg [DW-1:0] elem_s1_reg;
+  reg rd_s1_valid_reg;
+  reg err_s1_reg;
+  reg [DW-1:0] word_s2_reg;
+  reg rd_s2_valid_reg;
+  reg err_s2_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_s1_valid_reg <= 1'b0;
       rd_s2_valid_reg <= 1'b0;
       err_s1_reg      <= 1'b0;
-      coef_s1_reg     <= 1'b0;
       err_s2_reg      <= 1'b0;
-      coef_s2_reg     <= 1'b0;
     end else begin
-      rd_s1_valid_reg <= rd_go;
-      if (rd_s1_valid_reg) rd_s2_valid_reg <= 1'b1;
-      else if (rd_ack) rd_s2_valid_reg <= 1'b0;
-
-      if (rd_go) begin
-        err_s1_reg  <= acc_err;
-        coef_s1_reg <= sel_coef && !acc_err;
-      end
-      if (rd_s1_valid_reg) begin
-        err_s2_reg  <= err_s1_reg;
-        coef_s2_reg <= coef_s1_reg;
-      end
+      rd_s1_valid_reg <= rd_go && !sel_any_win && !(sel_coef && !acc_err);
+      rd_s2_valid_reg <= rd_s1_valid_reg;
+      if (rd_go) err_s1_reg <= acc_err;
+      if (rd_s1_valid_reg) err_s2_reg <= err_s1_reg;
     end
   end
 
@@ -454,20 +427,133 @@ module lsbf_regs #(
       elem_s1_reg <= sel_elem ? elem_word : {DW{1'b0}};
     end
     if (rd_s1_valid_reg) begin
-      word_s2_reg <= glb_s1_reg | beam_s1_reg | elem_s1_reg;
-
+      word_s2_reg <= err_s1_reg ? {DW{1'b0}} : (glb_s1_reg | beam_s1_reg | elem_s1_reg);
     end
   end
 
-  // Finish writes at once, pushes on the sequencer's outcome
-  wire wr_ack = reg_req && reg_we &&
-      (push_busy ? push_done : (sel_any_win ? win_hit_ack : !push_start));
-  wire wr_err = push_busy ? push_refused : (sel_any_win ? win_pick_err : acc_err);
+  // Wait for the bank's data on coefficient reads
+  reg coef_wait_reg;
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      coef_wait_reg <= 1'b0;
+    end else if (rd_go && sel_coef && !acc_err) begin
+      coef_wait_reg <= 1'b1;
+    end else if (coef_rd_valid) begin
+      coef_wait_reg <= 1'b0;
+    end
+  end
+
+  wire coef_done = coef_wait_reg && coef_rd_valid;
+
+  // Present window requests from registers until the window acknowledges
+  reg [NW-1:0] win_req_reg;
+  reg win_we_reg;
+  reg [`LSBF_ADDR_W-1:0] win_addr_reg;
+  reg [DW-1:0] win_wdata_reg;
+  reg [DW-1:0] win_wmask_reg;
+  reg [DW-1:0] win_pick_data;
+  reg win_pick_err;
+  integer w;
+
+  wire win_done = (win_ack & win_req_reg) != {NW{1'b0}};
+
+  always @* begin
+    win_pick_data = {DW{1'b0}};
+    win_pick_err  = 1'b0;
+    for (w = 0; w < NW; w = w + 1) begin
+      if (win_req_reg[w]) begin
+        win_pick_data = win_pick_data | win_rdata[w*DW+:DW];
+        win_pick_err  = win_pick_err | win_err[w];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      win_req_reg <= {NW{1'b0}};
+    end else if (start && sel_any_win) begin
+      win_req_reg <= sel_win;
+    end else if (win_done) begin
+      win_req_reg <= {NW{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start && sel_any_win) begin
+      win_we_reg    <= reg_we;
+      win_addr_reg  <= {reg_addr[`LSBF_ADDR_WORD], 2'b00};
+      win_wdata_reg <= reg_wdata;
+      win_wmask_reg <= wmask;
+    end
+  end
+
+  // Hold a window's read data one cycle more, so that a read returns the
+  // values of the same cycle relative to RVALID as from the block's own registers
+  reg win_rd_reg;
+  reg [DW-1:0] win_rd_data_reg;
+  reg win_rd_err_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      win_rd_reg <= 1'b0;
+    end else begin
+      win_rd_reg <= win_done && !win_we_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (win_done) begin
+      win_rd_data_reg <= win_pick_err ? {DW{1'b0}} : win_pick_data;
+      win_rd_err_reg  <= win_pick_err;
+    end
+  end
+
+  // Register the acknowledge and its data
+  reg [DW-1:0] rdata_reg;
+  reg err_reg;
   wire [DW-1:0] coef_word = {{(DW - `LSBF_COEF_W) {1'b0}}, coef_rd_data};
 
-  assign reg_ack   = wr_ack || rd_ack;
-  assign reg_err   = reg_we ? wr_err : (win_s2_reg ? win_rd_err_reg : err_s2_reg);
-  assign reg_rdata = coef_s2_reg ? coef_word : (win_s2_reg ? win_rd_data_reg : word_s2_reg);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg  <= 1'b0;
+      ack_reg   <= 1'b0;
+      err_reg   <= 1'b0;
+      rdata_reg <= {DW{1'b0}};
+    end else begin
+      if (ack_reg) busy_reg <= 1'b0;
+      else if (start) busy_reg <= 1'b1;
+
+      ack_reg <= 1'b1;
+      if (late_reg) begin
+        err_reg <= late_err_reg || (late_shadow_reg && sw_ctrl_err) || coef_refused || shift_refused;
+      end else if (win_done && win_we_reg) begin
+        err_reg <= win_pick_err;
+      end else if (win_rd_reg) begin
+        err_reg   <= win_rd_err_reg;
+        rdata_reg <= win_rd_data_reg;
+      end else if (rd_s2_valid_reg) begin
+        err_reg   <= err_s2_reg;
+        rdata_reg <= word_s2_reg;
+      end else if (coef_done) begin
+        err_reg   <= 1'b0;
+        rdata_reg <= coef_word;
+      end else if (push_done) begin
+        err_reg <= push_refused;
+      end else begin
+        ack_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign win_req   = win_req_reg;
+  assign win_we    = win_we_reg;
+  assign win_addr  = win_addr_reg;
+  assign win_wdata = win_wdata_reg;
+  assign win_wmask = win_wmask_reg;
+
+  assign reg_ack   = ack_reg;
+  assign reg_err   = err_reg;
+  assign reg_rdata = rdata_reg;
 
 endmodule

@@ -26,6 +26,7 @@ module lsbf_regs_beam #(
     input  wire [      `LSBF_FREQ_W*N_BEAM-1:0] nco_freq,
     input  wire [      `LSBF_RATE_W*N_BEAM-1:0] nco_rate,
     input  wire [     `LSBF_PHASE_W*N_BEAM-1:0] nco_phase,
+    output wire                                 shift_refused,
     output wire                                 shift_wr_en,
     output wire                                 shift_wr_bank,
     output wire [         `LSBF_BEAM_IDX_W-1:0] shift_wr_beam,
@@ -65,10 +66,7 @@ module lsbf_regs_beam #(
   reg     [              HW-1:0] sel_shift1;
   reg     [              GW-1:0] sel_txg0;
   reg     [              GW-1:0] sel_txg1;
-  reg                            sel_hold;
   reg     [              CW-1:0] sel_sat;
-  reg                            sel_master;
-  reg     [  `LSBF_SHADOW_W-1:0] sel_state;
   integer                        b;
 
   always @* begin
@@ -80,10 +78,7 @@ module lsbf_regs_beam #(
     sel_shift1 = {HW{1'b0}};
     sel_txg0   = {GW{1'b0}};
     sel_txg1   = {GW{1'b0}};
-    sel_hold   = 1'b0;
     sel_sat    = {CW{1'b0}};
-    sel_master = 1'b0;
-    sel_state  = `LSBF_SHADOW_FREE;
     for (b = 0; b < N_BEAM; b = b + 1) begin
       if (index == b[`LSBF_BEAM_IDX_W-1:0]) begin
         sel_freq = sel_freq | nco_freq[b*DW+:DW];
@@ -94,10 +89,7 @@ module lsbf_regs_beam #(
         sel_shift1 = sel_shift1 | shift_regs[(2*b+1)*HW+:HW];
         sel_txg0 = txg_regs[2*b*GW+:GW];
         sel_txg1 = txg_regs[(2*b+1)*GW+:GW];
-        sel_hold = gen_hold[b];
         sel_sat = sel_sat | out_sat_cnt[b*CW+:CW];
-        sel_master = master_sel[b];
-        sel_state = shadow_state[b*`LSBF_SHADOW_W+:`LSBF_SHADOW_W];
       end
     end
   end
@@ -134,24 +126,43 @@ module lsbf_regs_beam #(
   end
 
   // Allow shift writes only to the inactive bank of a free shadow
+  // The address is checked now, the shadow in the next cycle, when the
+  // registered write reaches the bank.
   wire shift_write = we && (offset == `LSBF_BREG_SHIFT0 || offset == `LSBF_BREG_SHIFT1);
   wire shift_bank = offset == `LSBF_BREG_SHIFT1;
-  wire shadow_open = shift_bank != sel_master && sel_state == `LSBF_SHADOW_FREE && !sel_hold;
   wire in_build = BEAM_ONES[index];
-  wire ok = mapped && in_build && !(shift_write && !shadow_open);
+  wire ok = mapped && in_build;
 
-  // Update the addressed beam
-  wire wr_cfg = wr_en && ok && offset == `LSBF_BREG_BEAM_CFG;
+  // Update the addressed beam one cycle later, in step with the rest of the block
+  reg wr_cfg;
+  reg [`LSBF_BEAM_IDX_W-1:0] wr_index;
+  reg [CFG_W-1:0] wr_data;
+  reg [CFG_W-1:0] wr_mask;
   integer u;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_cfg <= 1'b0;
+    end else begin
+      wr_cfg <= wr_en && ok && offset == `LSBF_BREG_BEAM_CFG;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_en) begin
+      wr_index <= index;
+      wr_data  <= wdata[CFG_W-1:0];
+      wr_mask  <= wmask[CFG_W-1:0] & CFG_MASK;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cfg_reg <= {(CFG_W * N_BEAM) {1'b0}};
     end else begin
       for (u = 0; u < N_BEAM; u = u + 1) begin
-        if (wr_cfg && index == u[`LSBF_BEAM_IDX_W-1:0]) begin
-          cfg_reg[u*CFG_W+:CFG_W] <= `LSBF_MERGE(cfg_reg[u*CFG_W+:CFG_W], wdata[CFG_W-1:0],
-                                                 wmask[CFG_W-1:0] & CFG_MASK);
+        if (wr_cfg && wr_index == u[`LSBF_BEAM_IDX_W-1:0]) begin
+          cfg_reg[u*CFG_W+:CFG_W] <= `LSBF_MERGE(cfg_reg[u*CFG_W+:CFG_W], wr_data, wr_mask);
         end
       end
     end
@@ -180,11 +191,67 @@ module lsbf_regs_beam #(
   assign beam_auto         = auto_bits;
   assign train_slot        = train_slot_bits;
 
-  assign shift_wr_en       = wr_en && ok && shift_write && wmask[0];
-  assign shift_wr_bank     = shift_bank;
-  assign shift_wr_beam     = index;
-  assign shift_wr_data     = wdata[`LSBF_SHIFT_FIELD];
-  assign shift_wr_tx_strb  = {2{wr_en && ok && shift_write}} & {wmask[16], wmask[8]};
-  assign shift_wr_txg_data = {wdata[`LSBF_SHIFT_TX_MANT], wdata[`LSBF_SHIFT_TX_SHIFT]};
+  // Judge a shift write on the shadow of the cycle it reaches the bank
+  // The state, master select and hold come from registers of other units and
+  // the write must see them in the same cycle as the bank, so this judgement
+  // is the one piece of logic on the port.
+  reg          shift_go_reg;
+  reg [   1:0] shift_strb_reg;
+  reg          shift_bank_reg;
+  reg [`LSBF_BEAM_IDX_W-1:0] shift_beam_reg;
+  reg [HW-1:0] shift_data_reg;
+  reg [GW-1:0] shift_txg_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shift_go_reg <= 1'b0;
+    end else begin
+      shift_go_reg <= wr_en && ok && shift_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_en) begin
+      shift_strb_reg <= {wmask[16], wmask[8]};
+      shift_bank_reg <= shift_bank;
+      shift_beam_reg <= index;
+      shift_data_reg <= wdata[`LSBF_SHIFT_FIELD];
+      shift_txg_reg  <= {wdata[`LSBF_SHIFT_TX_MANT], wdata[`LSBF_SHIFT_TX_SHIFT]};
+    end
+  end
+
+  reg shift_rx_ok;
+  reg shift_master;
+  reg [`LSBF_SHADOW_W-1:0] shift_state;
+  reg shift_held;
+  integer h;
+
+  always @* begin
+    shift_master = 1'b0;
+    shift_state  = `LSBF_SHADOW_FREE;
+    shift_held   = 1'b0;
+    for (h = 0; h < N_BEAM; h = h + 1) begin
+      if (shift_beam_reg == h[`LSBF_BEAM_IDX_W-1:0]) begin
+        shift_master = master_sel[h];
+        shift_state  = shadow_state[h*`LSBF_SHADOW_W+:`LSBF_SHADOW_W];
+        shift_held   = gen_hold[h];
+      end
+    end
+    shift_rx_ok = shift_bank_reg != shift_master && shift_state == `LSBF_SHADOW_FREE && !shift_held;
+  end
+
+  reg shift_rx_mask_reg;
+
+  always @(posedge clk) begin
+    if (wr_en) shift_rx_mask_reg <= wmask[0];
+  end
+
+  assign shift_refused     = shift_go_reg && !shift_rx_ok;
+  assign shift_wr_en       = shift_go_reg && shift_rx_ok && shift_rx_mask_reg;
+  assign shift_wr_bank     = shift_bank_reg;
+  assign shift_wr_beam     = shift_beam_reg;
+  assign shift_wr_data     = shift_data_reg;
+  assign shift_wr_tx_strb  = {2{shift_go_reg && shift_rx_ok}} & shift_strb_reg;
+  assign shift_wr_txg_data = shift_txg_reg;
 
 endmodule

@@ -8,13 +8,15 @@ module lsbf_regs_coef #(
     parameter N_BEAM = 4,
     parameter N_TAP  = 3
 ) (
+    input  wire                             clk,
+    input  wire                             rst_n,
     input  wire                             wr_en,
     input  wire                             rd_en,
-    input  wire                             we,
     input  wire [                     13:2] addr,
     input  wire [         `LSBF_COEF_W-1:0] wdata,
     input  wire [    `LSBF_COEF_STRB_W-1:0] wstrb,
     output wire                             err,
+    output wire                             wr_refused,
     input  wire [               N_BEAM-1:0] master_sel,
     input  wire [`LSBF_SHADOW_W*N_BEAM-1:0] shadow_state,
     input  wire [               N_BEAM-1:0] gen_hold,
@@ -51,17 +53,70 @@ module lsbf_regs_coef #(
   wire                           quad = addr[`LSBF_ADDR_COEF_Q];
 
   // Look up the addressed beam's bank state
-  reg                            master;
-  reg     [  `LSBF_SHADOW_W-1:0] state;
-  reg                            held;
-  integer                        b;
+  wire in_build = BEAM_ONES[beam] && ELEM_ONES[elem] && TAP_ONES[tap];
+
+  assign err = !in_build;
+
+  // Drive the bank ports from registers
+  reg                          wr_go_reg;
+  reg                          rd_en_reg;
+  reg                          wr_bank_reg;
+  reg  [ `LSBF_BEAM_IDX_W-1:0] wr_beam_reg;
+  reg  [ `LSBF_ELEM_IDX_W-1:0] wr_elem_reg;
+  reg  [  `LSBF_TAP_IDX_W-1:0] wr_tap_reg;
+  reg                          wr_q_reg;
+  reg  [     `LSBF_COEF_W-1:0] wr_data_reg;
+  reg  [`LSBF_COEF_STRB_W-1:0] wr_strb_reg;
+  reg                          rd_bank_reg;
+  reg  [ `LSBF_BEAM_IDX_W-1:0] rd_beam_reg;
+  reg  [ `LSBF_ELEM_IDX_W-1:0] rd_elem_reg;
+  reg  [  `LSBF_TAP_IDX_W-1:0] rd_tap_reg;
+  reg                          rd_q_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_go_reg <= 1'b0;
+      rd_en_reg <= 1'b0;
+    end else begin
+      wr_go_reg <= wr_en && in_build;
+      rd_en_reg <= rd_en && in_build;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_en) begin
+      wr_bank_reg <= bank;
+      wr_beam_reg <= beam;
+      wr_elem_reg <= elem;
+      wr_tap_reg  <= tap;
+      wr_q_reg    <= quad;
+      wr_data_reg <= wdata;
+      wr_strb_reg <= wstrb;
+    end
+    if (rd_en) begin
+      rd_bank_reg <= bank;
+      rd_beam_reg <= beam;
+      rd_elem_reg <= elem;
+      rd_tap_reg  <= tap;
+      rd_q_reg    <= quad;
+    end
+  end
+
+  // Judge a write on the shadow of the cycle it reaches the bank
+  // The state, master select and hold come from registers of other units and
+  // the write must see them in the same cycle as the bank, so this judgement
+  // is the one piece of logic on the port.
+  reg                      master;
+  reg [`LSBF_SHADOW_W-1:0] state;
+  reg                      held;
+  integer                  b;
 
   always @* begin
     master = 1'b0;
     state  = `LSBF_SHADOW_FREE;
     held   = 1'b0;
     for (b = 0; b < N_BEAM; b = b + 1) begin
-      if (beam == b[`LSBF_BEAM_IDX_W-1:0]) begin
+      if (wr_beam_reg == b[`LSBF_BEAM_IDX_W-1:0]) begin
         master = master_sel[b];
         state  = shadow_state[b*`LSBF_SHADOW_W+:`LSBF_SHADOW_W];
         held   = gen_hold[b];
@@ -69,28 +124,23 @@ module lsbf_regs_coef #(
     end
   end
 
-  // Check the index, and for writes the shadow
+  wire shadow_open = wr_bank_reg != master && state == `LSBF_SHADOW_FREE && !held;
 
-  wire in_build = BEAM_ONES[beam] && ELEM_ONES[elem] && TAP_ONES[tap];
-  wire shadow_open = bank != master && state == `LSBF_SHADOW_FREE && !held;
-  wire ok = in_build && (!we || shadow_open);
+  assign wr_refused   = wr_go_reg && !shadow_open;
+  assign coef_wr_en   = wr_go_reg && shadow_open && |wr_strb_reg;
+  assign coef_wr_bank = wr_bank_reg;
+  assign coef_wr_beam = wr_beam_reg;
+  assign coef_wr_elem = wr_elem_reg;
+  assign coef_wr_tap  = wr_tap_reg;
+  assign coef_wr_q    = wr_q_reg;
+  assign coef_wr_data = wr_data_reg;
+  assign coef_wr_strb = wr_strb_reg;
 
-  assign err          = !ok;
-
-  assign coef_wr_en   = wr_en && ok && |wstrb;
-  assign coef_wr_bank = bank;
-  assign coef_wr_beam = beam;
-  assign coef_wr_elem = elem;
-  assign coef_wr_tap  = tap;
-  assign coef_wr_q    = quad;
-  assign coef_wr_data = wdata;
-  assign coef_wr_strb = wstrb;
-
-  assign coef_rd_en   = rd_en && ok;
-  assign coef_rd_bank = bank;
-  assign coef_rd_beam = beam;
-  assign coef_rd_elem = elem;
-  assign coef_rd_tap  = tap;
-  assign coef_rd_q    = quad;
+  assign coef_rd_en   = rd_en_reg;
+  assign coef_rd_bank = rd_bank_reg;
+  assign coef_rd_beam = rd_beam_reg;
+  assign coef_rd_elem = rd_elem_reg;
+  assign coef_rd_tap  = rd_tap_reg;
+  assign coef_rd_q    = rd_q_reg;
 
 endmodule

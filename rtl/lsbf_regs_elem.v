@@ -109,15 +109,43 @@ module lsbf_regs_elem #(
   wire skew_bad = skew_write && wdata[`LSBF_SKEW_FIELD] > `LSBF_SKEW_MAX;
   wire ok = mapped && in_build && !skew_bad;
 
-  // Decode write strobes
-
+  // Decode write strobes, applied one cycle later in step with the rest of the block
   wire wr_ok = wr_en && ok;
-  wire wr_dc = wr_ok && offset == `LSBF_EREG_DC;
-  wire wr_gain_i = wr_ok && offset == `LSBF_EREG_GAIN_I;
-  wire wr_gain_q = wr_ok && offset == `LSBF_EREG_GAIN_Q;
-  wire wr_skew = wr_ok && offset == `LSBF_EREG_SKEW;
-  wire wr_txcal_i = wr_ok && offset == `LSBF_EREG_TX_CAL_I;
-  wire wr_txcal_q = wr_ok && offset == `LSBF_EREG_TX_CAL_Q;
+  reg wr_dc;
+  reg wr_gain_i;
+  reg wr_gain_q;
+  reg wr_skew;
+  reg wr_txcal_i;
+  reg wr_txcal_q;
+  reg [`LSBF_ELEM_IDX_W-1:0] wr_index;
+  reg [DW-1:0] wr_data;
+  reg [DW-1:0] wr_mask;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_dc      <= 1'b0;
+      wr_gain_i  <= 1'b0;
+      wr_gain_q  <= 1'b0;
+      wr_skew    <= 1'b0;
+      wr_txcal_i <= 1'b0;
+      wr_txcal_q <= 1'b0;
+    end else begin
+      wr_dc      <= wr_ok && offset == `LSBF_EREG_DC;
+      wr_gain_i  <= wr_ok && offset == `LSBF_EREG_GAIN_I;
+      wr_gain_q  <= wr_ok && offset == `LSBF_EREG_GAIN_Q;
+      wr_skew    <= wr_ok && offset == `LSBF_EREG_SKEW;
+      wr_txcal_i <= wr_ok && offset == `LSBF_EREG_TX_CAL_I;
+      wr_txcal_q <= wr_ok && offset == `LSBF_EREG_TX_CAL_Q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_ok) begin
+      wr_index <= index;
+      wr_data  <= wdata;
+      wr_mask  <= wmask;
+    end
+  end
 
   // Update the addressed element
   integer u;
@@ -134,24 +162,24 @@ module lsbf_regs_elem #(
       end
     end else begin
       for (u = 0; u < N_ELEM; u = u + 1) begin
-        if (index == u[`LSBF_ELEM_IDX_W-1:0]) begin
-          if (wr_dc) dc_reg[u*XW+:XW] <= `LSBF_MERGE(dc_reg[u*XW+:XW], wdata, wmask);
+        if (wr_index == u[`LSBF_ELEM_IDX_W-1:0]) begin
+          if (wr_dc) dc_reg[u*XW+:XW] <= `LSBF_MERGE(dc_reg[u*XW+:XW], wr_data, wr_mask);
           if (wr_gain_i) begin
-            gain_i_reg[u*GW+:GW] <= `LSBF_MERGE(gain_i_reg[u*GW+:GW], wdata[GW-1:0], wmask[GW-1:0]);
+            gain_i_reg[u*GW+:GW] <= `LSBF_MERGE(gain_i_reg[u*GW+:GW], wr_data[GW-1:0], wr_mask[GW-1:0]);
           end
           if (wr_gain_q) begin
-            gain_q_reg[u*GW+:GW] <= `LSBF_MERGE(gain_q_reg[u*GW+:GW], wdata[GW-1:0], wmask[GW-1:0]);
+            gain_q_reg[u*GW+:GW] <= `LSBF_MERGE(gain_q_reg[u*GW+:GW], wr_data[GW-1:0], wr_mask[GW-1:0]);
           end
           if (wr_skew) begin
-            skew_reg[u*SW+:SW] <= `LSBF_MERGE(skew_reg[u*SW+:SW], wdata[SW-1:0], wmask[SW-1:0]);
+            skew_reg[u*SW+:SW] <= `LSBF_MERGE(skew_reg[u*SW+:SW], wr_data[SW-1:0], wr_mask[SW-1:0]);
           end
           if (wr_txcal_i) begin
-            txcal_i_reg[u*GW+:GW] <= `LSBF_MERGE(txcal_i_reg[u*GW+:GW], wdata[GW-1:0],
-                                                 wmask[GW-1:0]);
+            txcal_i_reg[u*GW+:GW] <= `LSBF_MERGE(txcal_i_reg[u*GW+:GW], wr_data[GW-1:0],
+                                                 wr_mask[GW-1:0]);
           end
           if (wr_txcal_q) begin
-            txcal_q_reg[u*GW+:GW] <= `LSBF_MERGE(txcal_q_reg[u*GW+:GW], wdata[GW-1:0],
-                                                 wmask[GW-1:0]);
+            txcal_q_reg[u*GW+:GW] <= `LSBF_MERGE(txcal_q_reg[u*GW+:GW], wr_data[GW-1:0],
+                                                 wr_mask[GW-1:0]);
           end
         end
       end

@@ -38,7 +38,6 @@ module lsbf_regs_glb #(
     output wire                         sw_ctrl_we,
     output wire [                  3:0] sw_ready,
     output wire [                  3:0] sw_discard,
-    input  wire                         sw_ctrl_err,
     output wire                         sw_req_valid,
     input  wire                         sw_req_ready,
     output wire [     `LSBF_KIND_W-1:0] sw_req_kind,
@@ -59,7 +58,6 @@ module lsbf_regs_glb #(
     input  wire                         ev_cancel,
     input  wire [`LSBF_QUEUE_CNT_W-1:0] cancel_num,
     output wire                         push_start,
-    output wire                         push_busy,
     output wire                         push_done,
     output wire                         push_refused,
     input  wire [      `LSBF_IRQ_W-1:0] int_stat,
@@ -206,24 +204,48 @@ module lsbf_regs_glb #(
     endcase
   end
 
+  // Stage writes to the block's own registers by one cycle
+  // Strobes that leave the block are registered once from this cycle's
+  // decode, so the own registers wait one cycle to take effect with them.
+  reg                    wr_s1_reg;
+  reg [             7:0] wr_offset_reg;
+  reg [`LSBF_DATA_W-1:0] wr_data_reg;
+  reg [`LSBF_DATA_W-1:0] wr_mask_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_s1_reg <= 1'b0;
+    end else begin
+      wr_s1_reg <= wr_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_en) begin
+      wr_offset_reg <= offset;
+      wr_data_reg   <= wdata;
+      wr_mask_reg   <= wmask;
+    end
+  end
+
   // Decode write strobes
-  wire wr_ctrl = wr_en && offset == `LSBF_REG_CTRL;
-  wire wr_reset = wr_en && offset == `LSBF_REG_RESET;
+  wire wr_ctrl = wr_s1_reg && wr_offset_reg == `LSBF_REG_CTRL;
+  wire wr_reset = wr_s1_reg && wr_offset_reg == `LSBF_REG_RESET;
+  wire wr_load_lo = wr_s1_reg && wr_offset_reg == `LSBF_REG_TS_LOAD_LO;
+  wire wr_load_hi = wr_s1_reg && wr_offset_reg == `LSBF_REG_TS_LOAD_HI;
+  wire wr_frame_len = wr_s1_reg && wr_offset_reg == `LSBF_REG_FRAME_LEN;
+  wire wr_elem_en = wr_s1_reg && wr_offset_reg == `LSBF_REG_ELEM_EN;
+  wire wr_cmd_ts_lo = wr_s1_reg && wr_offset_reg == `LSBF_REG_CMD_TS_LO;
+  wire wr_cmd_ts_hi = wr_s1_reg && wr_offset_reg == `LSBF_REG_CMD_TS_HI;
+  wire wr_cmd_arg0 = wr_s1_reg && wr_offset_reg == `LSBF_REG_CMD_ARG0;
+  wire wr_cmd_arg1 = wr_s1_reg && wr_offset_reg == `LSBF_REG_CMD_ARG1;
+  wire wr_cmd_ctrl = wr_s1_reg && wr_offset_reg == `LSBF_REG_CMD_CTRL;
   wire wr_cmd = wr_en && offset == `LSBF_REG_CMD;
-  wire wr_load_lo = wr_en && offset == `LSBF_REG_TS_LOAD_LO;
-  wire wr_load_hi = wr_en && offset == `LSBF_REG_TS_LOAD_HI;
-  wire wr_frame_len = wr_en && offset == `LSBF_REG_FRAME_LEN;
-  wire wr_elem_en = wr_en && offset == `LSBF_REG_ELEM_EN;
-  wire wr_cmd_ts_lo = wr_en && offset == `LSBF_REG_CMD_TS_LO;
-  wire wr_cmd_ts_hi = wr_en && offset == `LSBF_REG_CMD_TS_HI;
-  wire wr_cmd_arg0 = wr_en && offset == `LSBF_REG_CMD_ARG0;
-  wire wr_cmd_arg1 = wr_en && offset == `LSBF_REG_CMD_ARG1;
-  wire wr_cmd_ctrl = wr_en && offset == `LSBF_REG_CMD_CTRL;
   wire wr_push = wr_en && offset == `LSBF_REG_CMD_PUSH;
   wire wr_shadow = wr_en && offset == `LSBF_REG_SHADOW_CTRL;
 
   // Mask written bits with their strobes
-  wire [2:0] reset_bits = wdata[2:0] & wmask[2:0];
+  wire [2:0] reset_bits = wr_data_reg[2:0] & wr_mask_reg[2:0];
   wire [1:0] cmd_bits = wdata[1:0] & wmask[1:0];
   wire push_bit = wdata[`LSBF_CMD_PUSH_PUSH] & wmask[`LSBF_CMD_PUSH_PUSH];
   wire [3:0] ready_bits = wdata[`LSBF_SHADOW_CTRL_READY] & wmask[`LSBF_SHADOW_CTRL_READY];
@@ -243,30 +265,52 @@ module lsbf_regs_glb #(
       cmd_arg1_reg  <= {`LSBF_DATA_W{1'b0}};
       cmd_ctrl_reg  <= {`LSBF_DATA_W{1'b0}};
     end else begin
-      if (wr_ctrl) ctrl_reg <= `LSBF_MERGE(ctrl_reg, wdata, wmask & CTRL_MASK);
-      if (wr_load_lo) load_lo_reg <= `LSBF_MERGE(load_lo_reg, wdata, wmask);
-      if (wr_load_hi) load_hi_reg <= `LSBF_MERGE(load_hi_reg, wdata, wmask);
-      if (wr_frame_len) frame_len_reg <= `LSBF_MERGE(frame_len_reg, wdata, wmask);
-      if (wr_elem_en) elem_en_reg <= `LSBF_MERGE(elem_en_reg, wdata[N_ELEM-1:0], wmask[N_ELEM-1:0]);
-      if (wr_cmd_ts_lo) cmd_ts_lo_reg <= `LSBF_MERGE(cmd_ts_lo_reg, wdata, wmask);
-      if (wr_cmd_ts_hi) cmd_ts_hi_reg <= `LSBF_MERGE(cmd_ts_hi_reg, wdata, wmask);
-      if (wr_cmd_arg0) cmd_arg0_reg <= `LSBF_MERGE(cmd_arg0_reg, wdata, wmask);
-      if (wr_cmd_arg1) cmd_arg1_reg <= `LSBF_MERGE(cmd_arg1_reg, wdata, wmask);
-      if (wr_cmd_ctrl) cmd_ctrl_reg <= `LSBF_MERGE(cmd_ctrl_reg, wdata, wmask & CMD_CTRL_MASK);
+      if (wr_ctrl) ctrl_reg <= `LSBF_MERGE(ctrl_reg, wr_data_reg, wr_mask_reg & CTRL_MASK);
+      if (wr_load_lo) load_lo_reg <= `LSBF_MERGE(load_lo_reg, wr_data_reg, wr_mask_reg);
+      if (wr_load_hi) load_hi_reg <= `LSBF_MERGE(load_hi_reg, wr_data_reg, wr_mask_reg);
+      if (wr_frame_len) frame_len_reg <= `LSBF_MERGE(frame_len_reg, wr_data_reg, wr_mask_reg);
+      if (wr_elem_en) elem_en_reg <= `LSBF_MERGE(elem_en_reg, wr_data_reg[N_ELEM-1:0], wr_mask_reg[N_ELEM-1:0]);
+      if (wr_cmd_ts_lo) cmd_ts_lo_reg <= `LSBF_MERGE(cmd_ts_lo_reg, wr_data_reg, wr_mask_reg);
+      if (wr_cmd_ts_hi) cmd_ts_hi_reg <= `LSBF_MERGE(cmd_ts_hi_reg, wr_data_reg, wr_mask_reg);
+      if (wr_cmd_arg0) cmd_arg0_reg <= `LSBF_MERGE(cmd_arg0_reg, wr_data_reg, wr_mask_reg);
+      if (wr_cmd_arg1) cmd_arg1_reg <= `LSBF_MERGE(cmd_arg1_reg, wr_data_reg, wr_mask_reg);
+      if (wr_cmd_ctrl) cmd_ctrl_reg <= `LSBF_MERGE(cmd_ctrl_reg, wr_data_reg, wr_mask_reg & CMD_CTRL_MASK);
+    end
+  end
+
+  // Register the strobes that leave the block
+  // A CMD write arms the load one cycle late, in step with its counter clear.
+  reg arm_set_reg;
+  reg cnt_clr_reg;
+  reg sw_ctrl_we_reg;
+  reg [3:0] sw_ready_reg;
+  reg [3:0] sw_discard_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arm_set_reg    <= 1'b0;
+      cnt_clr_reg    <= 1'b0;
+      sw_ctrl_we_reg <= 1'b0;
+      sw_ready_reg   <= 4'd0;
+      sw_discard_reg <= 4'd0;
+    end else begin
+      arm_set_reg    <= wr_cmd && cmd_bits[`LSBF_CMD_TS_LOAD_ARM];
+      cnt_clr_reg    <= wr_cmd && cmd_bits[`LSBF_CMD_CNT_CLR];
+      sw_ctrl_we_reg <= wr_shadow;
+      sw_ready_reg   <= wr_shadow ? ready_bits : 4'd0;
+      sw_discard_reg <= wr_shadow ? discard_bits : 4'd0;
     end
   end
 
   // Arm the timestamp load
   // A load in the same cycle as a new arm consumes the arm it found, so the
   // clear wins only when the arm was already set.
-  wire arm_set = wr_cmd && cmd_bits[`LSBF_CMD_TS_LOAD_ARM];
-
   always @(posedge clk) begin
     if (!rst_n) begin
       load_arm_reg <= 1'b0;
     end else if (load_done && load_arm_reg) begin
       load_arm_reg <= 1'b0;
-    end else if (arm_set) begin
+    end else if (arm_set_reg) begin
       load_arm_reg <= 1'b1;
     end
   end
@@ -364,11 +408,11 @@ module lsbf_regs_glb #(
     end
   end
 
-  assign sw_ctrl_we     = wr_shadow;
-  assign sw_ready       = ready_bits;
-  assign sw_discard     = discard_bits;
+  assign sw_ctrl_we     = sw_ctrl_we_reg;
+  assign sw_ready       = sw_ready_reg;
+  assign sw_discard     = sw_discard_reg;
 
-  assign err            = !mapped || (wr_shadow && sw_ctrl_err);
+  assign err            = !mapped;
   assign rd_word        = word;
 
   assign cfg_frame_len  = frame_len_reg;
@@ -381,7 +425,7 @@ module lsbf_regs_glb #(
   assign ctrl_tx_en     = ctrl_reg[`LSBF_CTRL_TX_EN];
   assign ctrl_auto      = ctrl_reg[`LSBF_CTRL_AUTO];
   assign elem_en        = elem_en_reg;
-  assign cnt_clr        = wr_cmd && cmd_bits[`LSBF_CMD_CNT_CLR];
+  assign cnt_clr        = cnt_clr_reg;
 
   assign sw_req_valid   = sw_req_valid_reg;
   assign sw_req_kind    = cmd_ctrl_reg[`LSBF_CMD_CTRL_KIND];
@@ -391,13 +435,12 @@ module lsbf_regs_glb #(
   assign sw_req_arg0    = cmd_arg0_reg;
   assign sw_req_arg1    = cmd_arg1_reg;
 
-  assign push_busy      = sw_req_valid_reg || push_wait_reg;
   assign push_done      = push_wait_reg && sw_rsp;
   assign push_refused   = rsp_refused;
 
-  assign int_stat_we    = wr_en && offset == `LSBF_REG_INT_STAT;
-  assign int_stat_en_we = wr_en && offset == `LSBF_REG_INT_STAT_EN;
-  assign int_sig_en_we  = wr_en && offset == `LSBF_REG_INT_SIG_EN;
-  assign int_force_we   = wr_en && offset == `LSBF_REG_INT_FORCE;
+  assign int_stat_we    = wr_s1_reg && wr_offset_reg == `LSBF_REG_INT_STAT;
+  assign int_stat_en_we = wr_s1_reg && wr_offset_reg == `LSBF_REG_INT_STAT_EN;
+  assign int_sig_en_we  = wr_s1_reg && wr_offset_reg == `LSBF_REG_INT_SIG_EN;
+  assign int_force_we   = wr_s1_reg && wr_offset_reg == `LSBF_REG_INT_FORCE;
 
 endmodule

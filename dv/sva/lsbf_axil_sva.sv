@@ -125,23 +125,19 @@ module lsbf_axil_sva (
 
   // Issue requests only for accepted transfers
   a_req_write :
-  assert property (reg_req && reg_we |-> aw_open && w_open && !s_axil_bvalid);
+  assert property (reg_req && reg_we |-> aw_open && w_open && (!s_axil_bvalid || reg_ack));
   a_req_read :
-  assert property (reg_req && !reg_we |-> ar_open && !s_axil_rvalid);
+  assert property (reg_req && !reg_we |-> ar_open && (!s_axil_rvalid || reg_ack));
 
-  // Raise the response in the cycle after the acknowledge
+  // Raise the response in the acknowledge cycle
   a_b_rise :
-  assert property (req_done && reg_we |=> s_axil_bvalid && s_axil_bresp == ($past(
-      reg_err
-  ) ? SLVERR : OKAY));
+  assert property (req_done && reg_we |-> s_axil_bvalid && s_axil_bresp == (reg_err ? SLVERR : OKAY));
   a_r_rise :
-  assert property (req_done && !reg_we |=> s_axil_rvalid && s_axil_rresp == ($past(
-      reg_err
-  ) ? SLVERR : OKAY));
+  assert property (req_done && !reg_we |-> s_axil_rvalid && s_axil_rresp == (reg_err ? SLVERR : OKAY));
   a_b_cause :
-  assert property ($rose(s_axil_bvalid) |-> $past(req_done && reg_we));
+  assert property ($rose(s_axil_bvalid) |-> req_done && reg_we);
   a_r_cause :
-  assert property ($rose(s_axil_rvalid) |-> $past(req_done && !reg_we));
+  assert property ($rose(s_axil_rvalid) |-> req_done && !reg_we);
 
   // Give a waiting read the bus before a waiting write
   a_read_first :

@@ -541,9 +541,6 @@ module lsbf_axil_progress_sva (
   logic rd_waiting;
   logic [1:0] reads_ahead_q;
   logic [1:0] writes_ahead_q;
-  logic wr_done_q;
-  logic rd_done_q;
-
   assign wr_waiting = aw_full_reg && w_full_reg && !wr_issued_reg;
   assign rd_waiting = ar_full_reg && !rd_issued_reg;
 
@@ -559,8 +556,6 @@ module lsbf_axil_progress_sva (
     end else if (issue_wr && writes_ahead_q != 2'd3) begin
       writes_ahead_q <= writes_ahead_q + 1'b1;
     end
-    wr_done_q <= rst_n && req_done && req_we_reg;
-    rd_done_q <= rst_n && req_done && !req_we_reg;
   end
 
 `ifdef FORMAL
@@ -581,8 +576,8 @@ module lsbf_axil_progress_sva (
     if (rst_n && !first_q) begin
       f_write_waits_one : assert (reads_ahead_q <= 2'd1);
       f_read_waits_one : assert (writes_ahead_q <= 2'd1);
-      f_b_after_ack : assert (!wr_done_q || s_axil_bvalid);
-      f_r_after_ack : assert (!rd_done_q || s_axil_rvalid);
+      f_b_with_ack : assert (!(req_done && req_we_reg) || s_axil_bvalid);
+      f_r_with_ack : assert (!(req_done && !req_we_reg) || s_axil_rvalid);
     end
   end
 `else
@@ -592,11 +587,11 @@ module lsbf_axil_progress_sva (
   a_read_waits_one :
   assert property (@(posedge clk) disable iff (!rst_n) writes_ahead_q <= 2'd1);
 
-  a_b_after_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) req_done && req_we_reg |=> s_axil_bvalid);
+  a_b_with_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) req_done && req_we_reg |-> s_axil_bvalid);
 
-  a_r_after_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) req_done && !req_we_reg |=> s_axil_rvalid);
+  a_r_with_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) req_done && !req_we_reg |-> s_axil_rvalid);
 `endif
 
 endmodule

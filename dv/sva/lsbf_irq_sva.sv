@@ -130,25 +130,25 @@ module lsbf_regs_sva (
   a_ctl_end :
   assert property ($fell(ctl_rst) |-> $past(ctl_run) == RST_LEN - 1);
 
-  // Start a soft reset only in the cycle after a write
+  // Start a soft reset only in the acknowledge cycle of a write
   a_rx_start :
-  assert property ($rose(rx_rst) |-> $past(write_done));
+  assert property ($rose(rx_rst) |-> write_done);
   a_tx_start :
-  assert property ($rose(tx_rst) |-> $past(write_done));
+  assert property ($rose(tx_rst) |-> write_done);
   a_ctl_start :
-  assert property ($rose(ctl_rst) |-> $past(write_done) && ctl_rst_start);
+  assert property ($rose(ctl_rst) |-> write_done && ctl_rst_start);
   a_ctl_first :
   assert property (ctl_rst_start |-> ctl_rst && ctl_run == 0);
 
-  // Pulse the counter clear inside a write
+  // Pulse the counter clear in the cycle before a write acknowledges
   a_cnt_clr :
-  assert property (cnt_clr |-> write_done);
+  assert property (cnt_clr |=> write_done);
 
   // Drop the timestamp arm at the load that consumed it
   a_arm_clear :
   assert property (load_arm && load_done |=> !load_arm);
   a_arm_set :
-  assert property ($rose(load_arm) |-> $past(write_done));
+  assert property ($rose(load_arm) |-> write_done);
 
   // Hold the software command until taken, inside its write
   a_push_hold :
