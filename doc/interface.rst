@@ -725,7 +725,8 @@ Global registers
      - RO
      - 0
      - 4:0 entries queued, 8 last push refused, 11:9 reason code of the
-       last push (0 when it was queued)
+       last push (0 when it was queued, 5 when it was planned before a
+       timestamp load and refused as stale)
    * - 0x06C
      - ``LATE_TS_LO``
      - RO
