@@ -10,9 +10,16 @@ module lsbf_sequencer #(
     input  wire                             ctl_rst,
     input  wire                             ctl_rst_start,
     input  wire [           `LSBF_TS_W-1:0] ts_now,
+    // The epochs are judged once every source stamps its commands
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                             epoch_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                             load_pending,
     input  wire                             load_done,
     input  wire [                      2:0] req_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                      2:0] req_epoch,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [                      2:0] req_ready,
     input  wire [       3*`LSBF_KIND_W-1:0] req_kind,
     input  wire [                      5:0] req_beam,

@@ -9,7 +9,19 @@ module lsbf_timebase (
     input  wire [`LSBF_FRAME_LEN_W-1:0] cfg_frame_len,
     input  wire [       `LSBF_TS_W-1:0] cfg_load_value,
     input  wire                         load_arm,
-    output wire [       `LSBF_TS_W-1:0] ts_now,
+    output wire [       `LSBF_TS_W-1:0] now_seq,
+    output wire                         epoch_seq,
+    output wire [       `LSBF_TS_W-1:0] now_ho,
+    output wire                         epoch_ho,
+    output wire [       `LSBF_TS_W-1:0] now_trk,
+    output wire                         epoch_trk,
+    output wire [       `LSBF_TS_W-1:0] now_reg,
+    output wire                         epoch_reg,
+    output wire [       `LSBF_TS_W-1:0] now_man,
+    output wire                         epoch_man,
+    output wire [       `LSBF_TS_W-1:0] now_geo,
+    output wire                         epoch_geo,
+    output wire [       `LSBF_TS_W-1:0] now_ing,
     output wire                         load_pending,
     output wire                         load_done,
     output wire [       `LSBF_TS_W-1:0] load_delta,
@@ -29,7 +41,16 @@ module lsbf_timebase (
   localparam [HALF_W-1:0] HALF_ONES = {HALF_W{1'b1}};
   localparam [HALF_W-1:0] HALF_LAST = {{(HALF_W - 1) {1'b1}}, 1'b0};
 
-  reg  [      TS_W-1:0] now_reg;
+  localparam N_COPY = 7;
+  localparam COPY_SEQ = 0;
+  localparam COPY_HO = 1;
+  localparam COPY_TRK = 2;
+  localparam COPY_REG = 3;
+  localparam COPY_MAN = 4;
+  localparam COPY_GEO = 5;
+  localparam COPY_ING = 6;
+
+  reg  [      TS_W-1:0] ts_now_reg;
   reg  [      TS_W-1:0] now_next;
   reg                   low_full_reg;
   reg                   low_full_next;
@@ -51,6 +72,7 @@ module lsbf_timebase (
   reg  [      TS_W-1:0] frame_last_next;
   reg  [      TS_W-1:0] frame_next_next;
 
+  wire [      TS_W-1:0] ts_now;
   wire                  sync_taken;
   wire                  load_start;
   wire                  load_jump;
@@ -84,25 +106,25 @@ module lsbf_timebase (
   // Step the timestamp, jumping to the loaded value after D_LOAD cycles
   // The count runs in two halves. The carry into the upper half is decided a
   // cycle ahead, so no carry runs across all 64 bits in one cycle.
-  assign now_high_up = now_reg[TS_W-1:HALF_W] + 1'b1;
+  assign now_high_up = ts_now[TS_W-1:HALF_W] + 1'b1;
 
   always @(*) begin
     if (load_jump) begin
       now_next      = load_target_reg;
       low_full_next = load_target_reg[HALF_W-1:0] == HALF_ONES;
     end else begin
-      now_next[HALF_W-1:0] = now_reg[HALF_W-1:0] + 1'b1;
-      now_next[TS_W-1:HALF_W] = low_full_reg ? now_high_up : now_reg[TS_W-1:HALF_W];
-      low_full_next = now_reg[HALF_W-1:0] == HALF_LAST;
+      now_next[HALF_W-1:0] = ts_now[HALF_W-1:0] + 1'b1;
+      now_next[TS_W-1:HALF_W] = low_full_reg ? now_high_up : ts_now[TS_W-1:HALF_W];
+      low_full_next = ts_now[HALF_W-1:0] == HALF_LAST;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      now_reg      <= {TS_W{1'b0}};
+      ts_now_reg   <= {TS_W{1'b0}};
       low_full_reg <= 1'b0;
     end else begin
-      now_reg      <= now_next;
+      ts_now_reg   <= now_next;
       low_full_reg <= low_full_next;
     end
   end
@@ -130,7 +152,7 @@ module lsbf_timebase (
   always @(posedge clk) begin
     if (load_start) begin
       load_value_reg <= cfg_load_value;
-      load_base_reg  <= now_reg;
+      load_base_reg  <= ts_now;
     end
   end
 
@@ -173,7 +195,7 @@ module lsbf_timebase (
   // sync is TS_LOAD, so from the next cycle the frame registers already hold
   // the new time base.
   assign frame_periodic = !load_pending_reg && (cfg_frame_len != {LEN_W{1'b0}}) &&
-      (now_reg == frame_next_reg);
+      (ts_now == frame_next_reg);
   assign boundary = sync_taken || frame_periodic;
 
   // Add the frame length to each base in halves
@@ -182,18 +204,18 @@ module lsbf_timebase (
   // neither chain an increment behind the lower carry nor share one adder
   // behind the boundary decode. A kept copy of each lower add carries into
   // the top quarter, so no carry net drives the whole upper half.
-  assign now_low_len = {1'b0, now_reg[HALF_W-1:0]} + cfg_frame_len;
+  assign now_low_len = {1'b0, ts_now[HALF_W-1:0]} + cfg_frame_len;
   assign load_low_len = {1'b0, cfg_load_value[HALF_W-1:0]} + cfg_frame_len;
   assign last_low_len = {1'b0, frame_last_reg[HALF_W-1:0]} + cfg_frame_len;
-  assign now_low_carry = {1'b0, now_reg[HALF_W-1:0]} + cfg_frame_len;
+  assign now_low_carry = {1'b0, ts_now[HALF_W-1:0]} + cfg_frame_len;
   assign load_low_carry = {1'b0, cfg_load_value[HALF_W-1:0]} + cfg_frame_len;
   assign last_low_carry = {1'b0, frame_last_reg[HALF_W-1:0]} + cfg_frame_len;
   assign load_high_up = cfg_load_value[TS_W-1:HALF_W] + 1'b1;
   assign last_high_up = frame_last_reg[TS_W-1:HALF_W] + 1'b1;
 
   assign next_after_now = {
-    now_low_carry[HALF_W] ? now_high_up[HALF_W-1:QUARTER_W] : now_reg[TS_W-1:TS_W-QUARTER_W],
-    now_low_len[HALF_W] ? now_high_up[QUARTER_W-1:0] : now_reg[HALF_W+:QUARTER_W],
+    now_low_carry[HALF_W] ? now_high_up[HALF_W-1:QUARTER_W] : ts_now[TS_W-1:TS_W-QUARTER_W],
+    now_low_len[HALF_W] ? now_high_up[QUARTER_W-1:0] : ts_now[HALF_W+:QUARTER_W],
     now_low_len[HALF_W-1:0]
   };
   assign next_after_load = {
@@ -217,7 +239,7 @@ module lsbf_timebase (
       frame_last_next = cfg_load_value;
       frame_next_next = next_after_load;
     end else if (boundary) begin
-      frame_last_next = now_reg;
+      frame_last_next = ts_now;
       frame_next_next = next_after_now;
     end else if (load_done_reg) begin
       frame_next_next = next_after_last;
@@ -236,7 +258,84 @@ module lsbf_timebase (
     end
   end
 
-  assign ts_now         = now_reg;
+  // Send each consumer its own copy of now, early by its lead
+  // A copy jumps to the loaded value as many cycles before the load cycle
+  // as its lead, and its epoch toggles with the jump. The target is complete
+  // from the third cycle of a load, which bounds the lead.
+  localparam LEAD_W = 4;
+  localparam [N_COPY*LEAD_W-1:0] COPY_LEADS = {
+    `LSBF_LEAD_ING,
+    `LSBF_LEAD_GEO,
+    `LSBF_LEAD_MAN,
+    `LSBF_LEAD_REG,
+    `LSBF_LEAD_TRK,
+    `LSBF_LEAD_HO,
+    `LSBF_LEAD_SEQ
+  };
+
+  wire [N_COPY*TS_W-1:0] copy_now;
+  wire [     N_COPY-1:0] copy_epoch;
+
+  genvar c;
+  generate
+    for (c = 0; c < N_COPY; c = c + 1) begin : g_copy
+      localparam [LEAD_W-1:0] LEAD = COPY_LEADS[c*LEAD_W+:LEAD_W];
+      localparam [LOAD_CNT_W-1:0] JUMP_COUNT = D_LOAD - 1 - LEAD;
+
+      reg  [  TS_W-1:0] copy_reg;
+      reg  [  TS_W-1:0] copy_next;
+      reg               copy_full_reg;
+      reg               copy_full_next;
+      reg               copy_epoch_reg;
+      wire              jump;
+      wire [HALF_W-1:0] copy_high_up;
+
+      assign jump = load_pending_reg && (load_count_reg == JUMP_COUNT);
+      assign copy_high_up = copy_reg[TS_W-1:HALF_W] + 1'b1;
+
+      always @(*) begin
+        if (jump) begin
+          copy_next      = load_target_reg;
+          copy_full_next = load_target_reg[HALF_W-1:0] == HALF_ONES;
+        end else begin
+          copy_next[HALF_W-1:0] = copy_reg[HALF_W-1:0] + 1'b1;
+          copy_next[TS_W-1:HALF_W] = copy_full_reg ? copy_high_up : copy_reg[TS_W-1:HALF_W];
+          copy_full_next = copy_reg[HALF_W-1:0] == HALF_LAST;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          copy_reg       <= {{(TS_W - LEAD_W) {1'b0}}, LEAD};
+          copy_full_reg  <= 1'b0;
+          copy_epoch_reg <= 1'b0;
+        end else begin
+          copy_reg       <= copy_next;
+          copy_full_reg  <= copy_full_next;
+          copy_epoch_reg <= copy_epoch_reg ^ jump;
+        end
+      end
+
+      assign copy_now[c*TS_W+:TS_W] = copy_reg;
+      assign copy_epoch[c] = copy_epoch_reg;
+    end
+  endgenerate
+
+  assign now_seq        = copy_now[COPY_SEQ*TS_W+:TS_W];
+  assign epoch_seq      = copy_epoch[COPY_SEQ];
+  assign now_ho         = copy_now[COPY_HO*TS_W+:TS_W];
+  assign epoch_ho       = copy_epoch[COPY_HO];
+  assign now_trk        = copy_now[COPY_TRK*TS_W+:TS_W];
+  assign epoch_trk      = copy_epoch[COPY_TRK];
+  assign now_reg        = copy_now[COPY_REG*TS_W+:TS_W];
+  assign epoch_reg      = copy_epoch[COPY_REG];
+  assign now_man        = copy_now[COPY_MAN*TS_W+:TS_W];
+  assign epoch_man      = copy_epoch[COPY_MAN];
+  assign now_geo        = copy_now[COPY_GEO*TS_W+:TS_W];
+  assign epoch_geo      = copy_epoch[COPY_GEO];
+  assign now_ing        = copy_now[COPY_ING*TS_W+:TS_W];
+
+  assign ts_now         = ts_now_reg;
   assign load_pending   = load_pending_reg;
   assign load_done      = load_done_reg;
   assign load_delta     = load_delta_reg;

@@ -54,7 +54,22 @@ module lsbf_top #(
   localparam SRC_N = 3;
 
   // Time base
-  wire [`LSBF_TS_W-1:0] ts_now;
+  // The epochs and the manual timer's copy wait for the units that stamp with them
+  wire [`LSBF_TS_W-1:0] now_seq;
+  wire epoch_seq;
+  wire [`LSBF_TS_W-1:0] now_ho;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire epoch_ho;
+  wire epoch_trk;
+  wire epoch_reg;
+  wire [`LSBF_TS_W-1:0] now_man;
+  wire epoch_man;
+  wire epoch_geo;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`LSBF_TS_W-1:0] now_trk;
+  wire [`LSBF_TS_W-1:0] now_reg;
+  wire [`LSBF_TS_W-1:0] now_geo;
+  wire [`LSBF_TS_W-1:0] now_ing;
   wire load_pending;
   wire load_done;
   wire [`LSBF_TS_W-1:0] load_delta;
@@ -162,6 +177,7 @@ module lsbf_top #(
   // Sequencer
   wire [SRC_N-1:0] req_valid;
   wire [SRC_N-1:0] req_ready;
+  wire [SRC_N-1:0] req_epoch;
   wire [SRC_N*`LSBF_KIND_W-1:0] req_kind;
   wire [SRC_N*2-1:0] req_beam;
   wire [SRC_N-1:0] req_imm;
@@ -443,6 +459,11 @@ module lsbf_top #(
   assign req_arg0[`LSBF_SRC_SW*`LSBF_DATA_W+:`LSBF_DATA_W] = sw_req_arg0;
   assign req_arg1[`LSBF_SRC_SW*`LSBF_DATA_W+:`LSBF_DATA_W] = sw_req_arg1;
 
+  // Stamp the epoch of sources that do not send one yet
+  assign req_epoch[`LSBF_SRC_SW] = 1'b0;
+  assign req_epoch[`LSBF_SRC_HO] = 1'b0;
+  assign req_epoch[`LSBF_SRC_TRK] = 1'b0;
+
   lsbf_timebase u_timebase (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -450,7 +471,19 @@ module lsbf_top #(
       .cfg_frame_len (cfg_frame_len),
       .cfg_load_value(cfg_load_value),
       .load_arm      (load_arm),
-      .ts_now        (ts_now),
+      .now_seq       (now_seq),
+      .epoch_seq     (epoch_seq),
+      .now_ho        (now_ho),
+      .epoch_ho      (epoch_ho),
+      .now_trk       (now_trk),
+      .epoch_trk     (epoch_trk),
+      .now_reg       (now_reg),
+      .epoch_reg     (epoch_reg),
+      .now_man       (now_man),
+      .epoch_man     (epoch_man),
+      .now_geo       (now_geo),
+      .epoch_geo     (epoch_geo),
+      .now_ing       (now_ing),
       .load_pending  (load_pending),
       .load_done     (load_done),
       .load_delta    (load_delta),
@@ -507,7 +540,7 @@ module lsbf_top #(
       .reg_ack          (reg_ack),
       .reg_rdata        (reg_rdata),
       .reg_err          (reg_err),
-      .ts_now           (ts_now),
+      .ts_now           (now_reg),
       .frame_next       (frame_next),
       .load_done        (load_done),
       .cfg_frame_len    (cfg_frame_len),
@@ -659,10 +692,12 @@ module lsbf_top #(
       .rst_n          (rst_n),
       .ctl_rst        (ctl_rst),
       .ctl_rst_start  (ctl_rst_start),
-      .ts_now         (ts_now),
+      .ts_now         (now_seq),
+      .epoch_seq      (epoch_seq),
       .load_pending   (load_pending),
       .load_done      (load_done),
       .req_valid      (req_valid),
+      .req_epoch      (req_epoch),
       .req_ready      (req_ready),
       .req_kind       (req_kind),
       .req_beam       (req_beam),
@@ -728,7 +763,7 @@ module lsbf_top #(
       .rx_rst       (rx_rst),
       .s_elem_tvalid(s_elem_tvalid),
       .s_elem_tdata (s_elem_tdata),
-      .ts_now       (ts_now),
+      .ts_now       (now_ing),
       .elem_en      (elem_en),
       .cfg_dc       (cfg_dc),
       .cfg_gain_i   (cfg_gain_i),
@@ -1062,7 +1097,7 @@ module lsbf_top #(
       .clk            (clk),
       .rst_n          (rst_n),
       .ctl_rst        (ctl_rst),
-      .ts_now         (ts_now),
+      .ts_now         (now_geo),
       .s_nav_tvalid   (s_nav_tvalid),
       .s_nav_tready   (s_nav_tready),
       .s_nav_tdata    (s_nav_tdata),
@@ -1156,7 +1191,7 @@ module lsbf_top #(
       .cfg_margin         (cfg_margin),
       .cfg_frame_len      (cfg_frame_len),
       .cfg_train_offset   (cfg_train_offset),
-      .ts_now             (ts_now),
+      .ts_now             (now_ho),
       .load_pending       (load_pending),
       .load_done          (load_done),
       .frame_boundary     (frame_boundary),
@@ -1221,7 +1256,7 @@ module lsbf_top #(
       .cfg_acq_thresh (cfg_acq_thresh),
       .cfg_exit_thresh(cfg_exit_thresh),
       .trk_restart    (trk_restart),
-      .ts_now         (ts_now),
+      .ts_now         (now_trk),
       .load_pending   (load_pending),
       .load_done      (load_done),
       .load_delta     (load_delta),

@@ -35,6 +35,7 @@ module lsbf_seq_formal #(
 
   logic [`LSBF_TS_W-1:0] ts_now, load_delta, frame_last, frame_next;
   logic load_pending, load_done, frame_boundary;
+  logic epoch_seq;
   logic [2:0] req_ready;
   logic rsp_valid, rsp_refused;
   logic [1:0] rsp_src;
@@ -89,7 +90,8 @@ module lsbf_seq_formal #(
       .cfg_frame_len (cfg_frame_len),
       .cfg_load_value(cfg_load_value),
       .load_arm      (load_arm),
-      .ts_now        (ts_now),
+      .now_seq       (ts_now),
+      .epoch_seq     (epoch_seq),
       .load_pending  (load_pending),
       .load_done     (load_done),
       .load_delta    (load_delta),
@@ -106,9 +108,11 @@ module lsbf_seq_formal #(
       .ctl_rst        (ctl_rst),
       .ctl_rst_start  (ctl_rst_start),
       .ts_now         (ts_now),
+      .epoch_seq      (epoch_seq),
       .load_pending   (load_pending),
       .load_done      (load_done),
       .req_valid      (req_valid),
+      .req_epoch      (3'b000),
       .req_ready      (req_ready),
       .req_kind       (req_kind),
       .req_beam       (req_beam),

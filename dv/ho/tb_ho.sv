@@ -73,7 +73,7 @@ module tb_ho #(
       .cfg_frame_len (frame_len),
       .cfg_load_value(load_value),
       .load_arm      (load_arm),
-      .ts_now        (ts_now),
+      .now_ho        (ts_now),
       .load_pending  (load_pending),
       .load_done     (load_done),
       .load_delta    (load_delta),
