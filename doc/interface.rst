@@ -362,6 +362,11 @@ with the first reason that holds, in this order:
      - Code
      - Condition
      - Status bit
+   * - stale
+     - 5
+     - planned on the time base before a timestamp load whose load cycle
+       is at or before the judgement
+     - ``CANCEL``
    * - invalid
      - 4
      - kind 3, an NCO load for a beam ``>= N_BEAM``, a swap mask with a bit
@@ -380,6 +385,16 @@ with the first reason that holds, in this order:
      - 3
      - a swap for a beam whose shadow is not ready
      - ``SWAP_REFUSED``
+
+Each timestamp load starts a new epoch of the time base in its load cycle.
+A command carries the epoch of the cycle in which its source read ``now`` to
+plan it, and it is stale when that epoch differs from the epoch of its
+judgement cycle. The tracker plans a load in its cycle ``c`` (see Doppler
+tracker, NCO loads). A stale command is counted as cancelled,
+so ``CANCEL_CNT`` grows by 1 and ``INT_STAT.CANCEL`` is set, and ``LATE`` is
+not set even when ``T`` is also late. When the queue is cancelled in the
+same cycle, ``CANCEL_CNT`` grows by both numbers. A stale swap is never
+queued, so its shadows stay ready (see Coefficient banks and shadows).
 
 An immediate command gets ``T = now + D_MIN`` and is never late. A command
 with ``T = now + D_MIN`` is applied on sample ``T``, one with
@@ -3493,7 +3508,8 @@ While a timestamp load is pending the tracker posts nothing. In the load
 cycle it drops every waiting load and moves ``t_int`` and ``t_g`` by the
 load's delta, so its corrections carry over. A load that was being computed
 is dropped too, but the loop update of its measurement may already have
-been made. Its next load follows the next
+been made. A load posted before the load cycle and taken in it or later
+belongs to the old epoch and is refused as stale. Its next load follows the next
 measurement or multiple of 2^18 of the new time base. The control-plane
 reset and ``rst_n`` clear every beam to off.
 

@@ -92,6 +92,7 @@
 `define LSBF_REASON_FULL 3'd2
 `define LSBF_REASON_SWAP 3'd3
 `define LSBF_REASON_INVALID 3'd4
+`define LSBF_REASON_STALE 3'd5
 
 // Beam map word: rx map, rx enables, tx map, tx enables
 `define LSBF_MAP_W 28

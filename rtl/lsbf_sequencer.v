@@ -10,16 +10,11 @@ module lsbf_sequencer #(
     input  wire                             ctl_rst,
     input  wire                             ctl_rst_start,
     input  wire [           `LSBF_TS_W-1:0] ts_now,
-    // The epochs are judged once every source stamps its commands
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                             epoch_seq,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                             load_pending,
     input  wire                             load_done,
     input  wire [                      2:0] req_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                      2:0] req_epoch,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [                      2:0] req_ready,
     input  wire [       3*`LSBF_KIND_W-1:0] req_kind,
     input  wire [                      5:0] req_beam,
@@ -113,6 +108,7 @@ module lsbf_sequencer #(
   wire    [       OP_W-1:0] take_op;
   wire    [     N_BEAM-1:0] take_mask;
   wire    [     N_BEAM-1:0] shadow_ready;
+  wire                      take_stale;
   wire                      take_invalid;
   wire                      take_late;
   wire                      take_full;
@@ -187,6 +183,7 @@ module lsbf_sequencer #(
   end
 
   assign take_ts = take_imm ? now_dmin[TS_W-1:0] : take_ts_given;
+  assign take_stale = |(grant & (req_epoch ^{N_SRC{epoch_seq}}));
   assign take_late = |(grant & late_src);
   assign take_mask = take_arg0[N_BEAM-1:0];
 
@@ -237,7 +234,9 @@ module lsbf_sequencer #(
 
   // Pick the first reason that holds
   always @(*) begin
-    if (take_invalid) begin
+    if (take_stale) begin
+      take_reason = `LSBF_REASON_STALE;
+    end else if (take_invalid) begin
       take_reason = `LSBF_REASON_INVALID;
     end else if (take_late) begin
       take_reason = `LSBF_REASON_LATE;
@@ -510,13 +509,17 @@ module lsbf_sequencer #(
   end
 
   // Report a cancel one cycle later, as the refusals
+  // A stale command counts as cancelled, beside a queue cancelled in the same cycle.
+  wire take_cancel = take && take_stale;
+  wire [CNT_W-1:0] queue_cancel_num = cancel_all ? cancel_count : {CNT_W{1'b0}};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ev_cancel_reg  <= 1'b0;
       cancel_num_reg <= {CNT_W{1'b0}};
     end else begin
-      ev_cancel_reg  <= cancel_all && (cancel_count != {CNT_W{1'b0}});
-      cancel_num_reg <= cancel_all ? cancel_count : {CNT_W{1'b0}};
+      ev_cancel_reg  <= (cancel_all && (cancel_count != {CNT_W{1'b0}})) || take_cancel;
+      cancel_num_reg <= queue_cancel_num + {{(CNT_W - 1) {1'b0}}, take_cancel};
     end
   end
 

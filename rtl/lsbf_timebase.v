@@ -275,6 +275,10 @@ module lsbf_timebase (
 
   wire [N_COPY*TS_W-1:0] copy_now;
   wire [     N_COPY-1:0] copy_epoch;
+  // Read only by the proof of the copies
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     N_COPY-1:0] copy_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar c;
   generate
@@ -318,6 +322,7 @@ module lsbf_timebase (
 
       assign copy_now[c*TS_W+:TS_W] = copy_reg;
       assign copy_epoch[c] = copy_epoch_reg;
+      assign copy_full[c] = copy_full_reg;
     end
   endgenerate
 

@@ -58,10 +58,10 @@ module lsbf_top #(
   wire [`LSBF_TS_W-1:0] now_seq;
   wire epoch_seq;
   wire [`LSBF_TS_W-1:0] now_ho;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire epoch_ho;
   wire epoch_trk;
   wire epoch_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`LSBF_TS_W-1:0] now_man;
   wire epoch_man;
   wire epoch_geo;
@@ -459,10 +459,10 @@ module lsbf_top #(
   assign req_arg0[`LSBF_SRC_SW*`LSBF_DATA_W+:`LSBF_DATA_W] = sw_req_arg0;
   assign req_arg1[`LSBF_SRC_SW*`LSBF_DATA_W+:`LSBF_DATA_W] = sw_req_arg1;
 
-  // Stamp the epoch of sources that do not send one yet
-  assign req_epoch[`LSBF_SRC_SW] = 1'b0;
-  assign req_epoch[`LSBF_SRC_HO] = 1'b0;
-  assign req_epoch[`LSBF_SRC_TRK] = 1'b0;
+  // Stamp software and scheduler commands with their copy's epoch until they stamp their own
+  // A command from these sources is then never judged stale, as before the epochs.
+  assign req_epoch[`LSBF_SRC_SW] = epoch_reg;
+  assign req_epoch[`LSBF_SRC_HO] = epoch_ho;
 
   lsbf_timebase u_timebase (
       .clk           (clk),
@@ -1257,6 +1257,7 @@ module lsbf_top #(
       .cfg_exit_thresh(cfg_exit_thresh),
       .trk_restart    (trk_restart),
       .ts_now         (now_trk),
+      .epoch_trk      (epoch_trk),
       .load_pending   (load_pending),
       .load_done      (load_done),
       .load_delta     (load_delta),
@@ -1275,6 +1276,7 @@ module lsbf_top #(
       .req_kind       (req_kind[`LSBF_SRC_TRK*`LSBF_KIND_W+:`LSBF_KIND_W]),
       .req_beam       (req_beam[`LSBF_SRC_TRK*2+:2]),
       .req_imm        (req_imm[`LSBF_SRC_TRK]),
+      .req_epoch      (req_epoch[`LSBF_SRC_TRK]),
       .req_ts         (req_ts[`LSBF_SRC_TRK*`LSBF_TS_W+:`LSBF_TS_W]),
       .req_arg0       (req_arg0[`LSBF_SRC_TRK*`LSBF_DATA_W+:`LSBF_DATA_W]),
       .req_arg1       (req_arg1[`LSBF_SRC_TRK*`LSBF_DATA_W+:`LSBF_DATA_W]),

@@ -20,6 +20,7 @@ module lsbf_tracker #(
     input  wire [       `LSBF_TRK_GAIN_W-1:0] cfg_exit_thresh,
     input  wire                               trk_restart,
     input  wire [             `LSBF_TS_W-1:0] ts_now,
+    input  wire                               epoch_trk,
     input  wire                               load_pending,
     input  wire                               load_done,
     input  wire [             `LSBF_TS_W-1:0] load_delta,
@@ -38,6 +39,7 @@ module lsbf_tracker #(
     output wire [           `LSBF_KIND_W-1:0] req_kind,
     output wire [                        1:0] req_beam,
     output wire                               req_imm,
+    output wire                               req_epoch,
     output wire [             `LSBF_TS_W-1:0] req_ts,
     output wire [           `LSBF_DATA_W-1:0] req_arg0,
     output wire [           `LSBF_DATA_W-1:0] req_arg1,
@@ -143,6 +145,7 @@ module lsbf_tracker #(
   reg [N_BEAM-1:0] pend_reg;
   reg [N_BEAM-1:0] pend_meas_reg;
   reg [TS_W*N_BEAM-1:0] pend_ts_reg;
+  reg [N_BEAM-1:0] pend_epoch_reg;
   reg [EW*N_BEAM-1:0] pend_phi_reg;
   reg [FW*N_BEAM-1:0] pend_resid_reg;
   reg [N_BEAM-1:0] pend_detect_reg;
@@ -184,6 +187,7 @@ module lsbf_tracker #(
   end
   // Register the events with their cycle, then add the offset
   reg [TS_W-1:0] event_now_reg;
+  reg event_epoch_reg;
   reg meas_q_reg;
   reg [BW-1:0] meas_beam_q_reg;
   reg [EW-1:0] phi_q_reg;
@@ -203,6 +207,7 @@ module lsbf_tracker #(
 
   always @(posedge clk) begin
     event_now_reg   <= ts_now;
+    event_epoch_reg <= epoch_trk;
     meas_beam_q_reg <= meas_beam;
     phi_q_reg       <= pick_field(phi_meas1, meas_beam);
     resid_q_reg     <= pick_word(resid_freq, meas_beam);
@@ -264,17 +269,20 @@ module lsbf_tracker #(
     for (b = 0; b < N_BEAM; b = b + 1) begin
       if (meas_q_reg && meas_beam_q_reg == b[BW-1:0]) begin
         pend_ts_reg[b*TS_W+:TS_W] <= event_ts;
+        pend_epoch_reg[b] <= event_epoch_reg;
         pend_phi_reg[b*EW+:EW] <= phi_q_reg;
         pend_resid_reg[b*FW+:FW] <= resid_q_reg;
         pend_detect_reg[b] <= detect_q_reg;
       end else if (grid_tick && !pend_reg[b]) begin
         pend_ts_reg[b*TS_W+:TS_W] <= event_ts;
+        pend_epoch_reg[b] <= event_epoch_reg;
       end
     end
   end
 
   // Latch the job
   reg [TS_W-1:0] job_ts_reg;
+  reg job_epoch_reg;
   reg job_meas_reg;
   reg job_detect_reg;
   reg [EW-1:0] job_phi_reg;
@@ -293,6 +301,7 @@ module lsbf_tracker #(
   always @(posedge clk) begin
     if (job_start) begin
       job_ts_reg      <= pend_ts_reg[pick_beam*TS_W+:TS_W];
+      job_epoch_reg   <= pick(pend_epoch_reg, pick_beam);
       job_meas_reg    <= pick(pend_meas_reg, pick_beam);
       job_detect_reg  <= pick(pend_detect_reg, pick_beam);
       job_phi_reg     <= pend_phi_reg[pick_beam*EW+:EW];
@@ -629,6 +638,7 @@ module lsbf_tracker #(
   assign req_kind  = `LSBF_KIND_NCO;
   assign req_beam  = job_beam_reg;
   assign req_imm   = 1'b0;
+  assign req_epoch = job_epoch_reg;
   assign req_ts    = job_ts_reg;
   assign req_arg0  = freq_out_reg;
   assign req_arg1  = rate_out_reg;

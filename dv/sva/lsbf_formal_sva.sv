@@ -203,7 +203,8 @@ module lsbf_seq_apply_sva #(
     if (rst_n && late_q) begin
       f_late_reported :
       assert (rsp_valid && rsp_refused &&
-              (rsp_reason == `LSBF_REASON_LATE || rsp_reason == `LSBF_REASON_INVALID));
+              (rsp_reason == `LSBF_REASON_LATE || rsp_reason == `LSBF_REASON_INVALID ||
+               rsp_reason == `LSBF_REASON_STALE));
     end
   end
 `else
@@ -214,7 +215,8 @@ module lsbf_seq_apply_sva #(
   a_late_reported :
   assert property (@(posedge clk) disable iff (!rst_n) late_rule |=>
       rsp_valid && rsp_refused &&
-      (rsp_reason == `LSBF_REASON_LATE || rsp_reason == `LSBF_REASON_INVALID));
+      (rsp_reason == `LSBF_REASON_LATE || rsp_reason == `LSBF_REASON_INVALID ||
+               rsp_reason == `LSBF_REASON_STALE));
 
   // Leave the next assertion out of the Verilator benches, because version 5.052 cannot carry
   // a local variable through the repetition
@@ -249,23 +251,56 @@ endmodule
 
 // The time base's load bookkeeping, which the load jump rests on
 module lsbf_timebase_load_sva (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [`LSBF_TS_W-1:0] now_reg,
-    input logic                  low_full_reg,
-    input logic                  load_pending_reg,
-    input logic                  load_done_reg,
-    input logic [           4:0] load_count_reg,
-    input logic [`LSBF_TS_W-1:0] load_value_reg,
-    input logic [`LSBF_TS_W-1:0] load_base_reg,
-    input logic [           1:0] load_step_reg,
-    input logic [`LSBF_TS_W-1:0] load_target_reg,
-    input logic [`LSBF_TS_W-1:0] load_delta_reg
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [  `LSBF_TS_W-1:0] now_reg,
+    input logic                    low_full_reg,
+    input logic                    load_pending_reg,
+    input logic                    load_done_reg,
+    input logic [             4:0] load_count_reg,
+    input logic [  `LSBF_TS_W-1:0] load_value_reg,
+    input logic [  `LSBF_TS_W-1:0] load_base_reg,
+    input logic [             1:0] load_step_reg,
+    input logic [  `LSBF_TS_W-1:0] load_target_reg,
+    input logic [  `LSBF_TS_W-1:0] load_delta_reg,
+    input logic [7*`LSBF_TS_W-1:0] copy_now,
+    input logic [             6:0] copy_epoch,
+    input logic [             6:0] copy_full
 );
 
   localparam int TS_W = `LSBF_TS_W;
   localparam int HALF_W = TS_W / 2;
   localparam int D_LOAD = `LSBF_D_LOAD;
+  localparam int N_COPY = 7;
+  localparam logic [4*N_COPY-1:0] LEADS = {
+    `LSBF_LEAD_ING,
+    `LSBF_LEAD_GEO,
+    `LSBF_LEAD_MAN,
+    `LSBF_LEAD_REG,
+    `LSBF_LEAD_TRK,
+    `LSBF_LEAD_HO,
+    `LSBF_LEAD_SEQ
+  };
+
+  logic [N_COPY-1:0] copy_ok;
+  logic [N_COPY-1:0] copy_moved;
+  logic [N_COPY-1:0] copy_epoch_base;
+
+  // Tie each copy to the count: early by its lead, on the loaded time base once its jump is past
+  always_comb begin
+    for (int c = 0; c < N_COPY; c++) begin
+      logic [4:0] lead;
+      logic [TS_W-1:0] value;
+      lead = 5'(LEADS[4*c+:4]);
+      copy_moved[c] = load_pending_reg && !load_done_reg && load_count_reg + lead >= 5'(D_LOAD);
+      value = copy_moved[c] ? load_target_reg + TS_W'(load_count_reg + lead - 5'(D_LOAD)) :
+          now_reg + TS_W'(lead);
+      copy_epoch_base[c] = copy_epoch[c] ^ copy_moved[c];
+      copy_ok[c] = copy_now[c*TS_W+:TS_W] == value &&
+          copy_full[c] == (value[HALF_W-1:0] == {HALF_W{1'b1}}) &&
+          copy_epoch_base[c] == copy_epoch_base[0];
+    end
+  end
 
   logic count_ok;
   logic base_ok;
@@ -294,6 +329,7 @@ module lsbf_timebase_load_sva (
       f_load_step : assert (step_ok);
       f_load_sums : assert (sums_ok);
       f_low_full : assert (low_ok);
+      f_copies : assert (copy_ok == '1);
     end
   end
 `else
@@ -314,6 +350,9 @@ module lsbf_timebase_load_sva (
 
   a_low_full :
   assert property (@(posedge clk) disable iff (!rst_n) low_ok);
+
+  a_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_ok == '1);
 `endif
 
 endmodule
@@ -719,7 +758,7 @@ bind lsbf_sequencer lsbf_seq_apply_sva #(
 bind lsbf_timebase lsbf_timebase_load_sva u_load_sva (
     .clk             (clk),
     .rst_n           (rst_n),
-    .now_reg         (now_reg),
+    .now_reg         (ts_now_reg),
     .low_full_reg    (low_full_reg),
     .load_pending_reg(load_pending_reg),
     .load_done_reg   (load_done_reg),
@@ -728,7 +767,10 @@ bind lsbf_timebase lsbf_timebase_load_sva u_load_sva (
     .load_base_reg   (load_base_reg),
     .load_step_reg   (load_step_reg),
     .load_target_reg (load_target_reg),
-    .load_delta_reg  (load_delta_reg)
+    .load_delta_reg  (load_delta_reg),
+    .copy_now        (copy_now),
+    .copy_epoch      (copy_epoch),
+    .copy_full       (copy_full)
 );
 `endif
 

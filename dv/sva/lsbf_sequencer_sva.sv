@@ -16,10 +16,12 @@ module lsbf_sequencer_sva #(
     input logic                               ctl_rst,
     input logic                               ctl_rst_start,
     input logic [             `LSBF_TS_W-1:0] ts_now,
+    input logic                               epoch_seq,
     input logic                               load_pending,
     input logic                               load_done,
     input logic [                        2:0] req_valid,
     input logic [                        2:0] req_ready,
+    input logic [                        2:0] req_epoch,
     input logic                               rsp_valid,
     input logic [                        1:0] rsp_src,
     input logic [         `LSBF_REASON_W-1:0] rsp_reason,
@@ -52,6 +54,12 @@ module lsbf_sequencer_sva #(
   logic [CNT_W-1:0] due_count;
   logic blocked;
   logic any_apply;
+  logic stale_take;
+  logic queue_cancel;
+
+  // Find a take from an old epoch and a cancel of the queue
+  assign stale_take   = (req_ready & (req_epoch ^ {3{epoch_seq}})) != '0;
+  assign queue_cancel = ctl_rst_start || load_done;
 
   // Unpack the queue
   always_comb begin
@@ -123,17 +131,26 @@ module lsbf_sequencer_sva #(
   // A cancel is reported in the cycle after it, as the refusals
   a_cancel_number :
   assert property (@(posedge clk) disable iff (!rst_n) ev_cancel |-> cancel_num == $past(
-      queue_count - due_count
+      (queue_cancel ? queue_count - due_count : CNT_W'(0)) + CNT_W'(stale_take)
   ));
 
   a_cancel_event :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ctl_rst_start || load_done) && queue_count != due_count |=> ev_cancel);
+      queue_cancel && queue_count != due_count |=> ev_cancel);
 
   a_cancel_only_after :
   assert property (@(posedge clk) disable iff (!rst_n) ev_cancel |-> $past(
-      ctl_rst_start || load_done
+      queue_cancel || stale_take
   ));
+
+  // Refuse a command from an old epoch as stale and count it as cancelled
+  a_stale_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_take |-> swap_queued == '0 ##1
+      rsp_valid && rsp_refused && rsp_reason == `LSBF_REASON_STALE && ev_cancel);
+
+  a_stale_only_old :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (req_ready != '0) && !stale_take |=> rsp_reason != `LSBF_REASON_STALE);
 
   a_full_only_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -184,11 +201,13 @@ module lsbf_sequencer_sva #(
 `else
   logic past_valid_q;
   logic [2:0] req_ready_q;
+  logic stale_q;
 
   // Keep the previous cycle for the proof
   always_ff @(posedge clk) begin
     past_valid_q <= rst_n;
     req_ready_q  <= req_ready;
+    stale_q      <= stale_take;
   end
 
   // Restate the single-cycle invariants for the proof
@@ -206,6 +225,12 @@ module lsbf_sequencer_sva #(
     end
     if (rst_n && past_valid_q) begin
       f_rsp_follows : assert (rsp_valid == (req_ready_q != '0));
+      f_stale_refused :
+      assert (!stale_q || (rsp_refused && rsp_reason == `LSBF_REASON_STALE && ev_cancel));
+      f_stale_only_old : assert (stale_q || !rsp_valid || rsp_reason != `LSBF_REASON_STALE);
+    end
+    if (rst_n) begin
+      f_stale_not_queued : assert (!stale_take || swap_queued == '0);
     end
   end
 
@@ -236,10 +261,12 @@ bind lsbf_sequencer lsbf_sequencer_sva #(
     .ctl_rst        (ctl_rst),
     .ctl_rst_start  (ctl_rst_start),
     .ts_now         (ts_now),
+    .epoch_seq      (epoch_seq),
     .load_pending   (load_pending),
     .load_done      (load_done),
     .req_valid      (req_valid),
     .req_ready      (req_ready),
+    .req_epoch      (req_epoch),
     .rsp_valid      (rsp_valid),
     .rsp_src        (rsp_src),
     .rsp_reason     (rsp_reason),

@@ -45,6 +45,9 @@ module tb_trk;
 
   // Inputs of the tracker
   logic [63:0] ts_now = '0;
+  logic epoch_trk = 1'b0;
+  logic req_epoch;
+  int stale_count = 0;
   logic meas_valid = 1'b0;
   logic [15:0] phi_meas1 = '0;
   logic [31:0] resid_freq = '0;
@@ -96,6 +99,7 @@ module tb_trk;
       .cfg_exit_thresh(exit_thresh),
       .trk_restart    (1'b0),
       .ts_now         (ts_now),
+      .epoch_trk      (epoch_trk),
       .load_pending   (load_pending),
       .load_done      (load_done),
       .load_delta     (load_delta),
@@ -114,6 +118,7 @@ module tb_trk;
       .req_kind       (req_kind),
       .req_beam       (req_beam),
       .req_imm        (req_imm),
+      .req_epoch      (req_epoch),
       .req_ts         (req_ts),
       .req_arg0       (req_arg0),
       .req_arg1       (req_arg1),
@@ -374,8 +379,13 @@ module tb_trk;
       t_new  = phys + STEP;
       ts_new = t_new + shift;
 
-      // Take a load and check it against the model
-      if (req_valid && req_ready) begin
+      // Refuse a load planned before the last timestamp load, as the sequencer does
+      if (req_valid && req_ready && req_epoch != epoch_trk) begin
+        rsp_valid <= 1'b1;
+        stale_count++;
+        $display("[%0t] stale load for %0d refused", $time, req_ts);
+      end else if (req_valid && req_ready) begin
+        // Take a load and check it against the model
         load_t ld;
         longint f_model, r_model, f_seen;
         if (req_kind != 2'd1 || req_imm || req_beam != 2'd0) fail("load with a wrong kind or beam");
@@ -499,6 +509,7 @@ module tb_trk;
           shift += event_delta;
           ts_new += event_delta;
           load_done <= 1'b1;
+          epoch_trk <= !epoch_trk;
           foreach (geo_log[i]) geo_log[i].at += event_delta;
           foreach (meas_log[i]) meas_log[i].at += event_delta;
           m_t_int += event_delta;
