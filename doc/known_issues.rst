@@ -28,22 +28,6 @@ Failing tests kept in the suite
        rms), and at closest approach 2 cm. At 1 ms frames the same bias
        gives 1.6 Hz rms. The loop as specified cannot meet the target with
        this bias and frame length, so the case stays a known failure.
-   * - ``nav_contention`` (top level, both entries)
-     - The checker ``a_applied_on_time``, the simulation twin of the
-       sequencer's proof, fires in the cycle that applies a software NCO load
-       and the tracker's load of the same beam and timestamp. In seed 311
-       the software load is accepted one cycle before the tracker's, and the
-       design applies the tracker's value in the cycle where ``now`` is
-       ``T - A``, as the interface specification requires. The checker finds
-       the software entry neither applied with its own value nor
-       overridden, although the override came in the first cycle after its
-       acceptance. The test's own checks of the judgement order and of
-       ``NCO_FREQ`` pass, the reference model's bit-for-bit check of every
-       output sample passes, and the proof of the same rule passes at its
-       small size. The fault therefore looks like the concurrent twin's
-       bookkeeping of an override in the first cycle of its repetition, or
-       the simulator's handling of the local variable there, and it has not
-       been settled.
    * - ``low_load`` at ``N_ELEM`` 32 (solver testbench)
      - At ``LOAD`` of 2^-12 with three 31 dB interferers the weight error
        reaches 2^-9.7 against the 2^-10 bound. The specification states
@@ -521,7 +505,13 @@ Weaknesses
        The benches leave out ``a_applied_on_time``, the concurrent twin of
        the sequencer's proof that a command applies exactly at its
        timestamp, because Verilator 5.052 cannot carry a property's local
-       variable through a repetition. The simulator runs it.
+       variable through a repetition. The simulator runs it. In the
+       simulator, an update of a local variable made in the first cycle of
+       the repetition was lost, so the twin fired where a software NCO load
+       and a tracker load of one beam and timestamp were accepted on
+       consecutive cycles, while a procedural copy of the same rule passed.
+       The twin therefore takes the override of an NCO load or map from a
+       table of the last command accepted for each target and timestamp.
    * - CI time
      - The test command (lint, test, elab, coverage, formal and mutants on
        one set of eight job slots) passed in 1,694 s in a clean clone with

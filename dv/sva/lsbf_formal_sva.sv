@@ -221,24 +221,42 @@ module lsbf_seq_apply_sva #(
   // Leave the next assertion out of the Verilator benches, because version 5.052 cannot carry
   // a local variable through the repetition
 `ifndef VERILATOR
+  // Keep the last NCO load and map accepted for each target and timestamp
+  // An entry is overridden when another one is the last at its due cycle. The
+  // override is not gathered in a local variable of the repetition, because the
+  // simulator lost an override gathered in the first cycle after the acceptance.
+  logic [ENT_W-1:0] last_entry[logic [TS_W+2:0]];
+
+  function automatic logic [TS_W+2:0] target_key(input logic [ENT_W-1:0] entry);
+    return {entry[OP+2] ? 3'(N_BEAM) : {1'b0, entry[BEAM+:2]}, entry[TS_W-1:0]};
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && accept && (take_entry[OP+1] || take_entry[OP+2])) begin
+      last_entry[target_key(take_entry)] <= take_entry;
+    end
+  end
+
+  function automatic logic overridden(input logic [ENT_W-1:0] entry);
+    return last_entry.exists(target_key(entry)) && last_entry[target_key(entry)] != entry;
+  endfunction
+
   function automatic logic waiting(input logic [ENT_W-1:0] entry);
     return held(entry) && !cancel_all &&
         (load_pending || {1'b0, entry[TS_W-1:0]} > {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD));
   endfunction
 
-  function automatic logic leaving(input logic [ENT_W-1:0] entry, input logic overridden);
-    return (cancel_all && !due(entry)) || (held(entry) && due(entry) && applied(entry, overridden));
+  function automatic logic leaving(input logic [ENT_W-1:0] entry);
+    return (cancel_all && !due(entry)) ||
+        (held(entry) && due(entry) && applied(entry, overridden(entry)));
   endfunction
 
   // Follow every accepted command until it applies or is cancelled
   // verilog_format: off
   property p_applied_on_time;
     logic [ENT_W-1:0] entry;
-    logic overridden;
     @(posedge clk) disable iff (!rst_n)
-    (accept, entry = take_entry, overridden = 1'b0) |=>
-        (waiting(entry), overridden = overridden || overrides(entry)) [* 0:$]
-        ##1 leaving(entry, overridden);
+    (accept, entry = take_entry) |=> waiting(entry) [* 0:$] ##1 leaving(entry);
   endproperty
   // verilog_format: on
 
