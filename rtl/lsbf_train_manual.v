@@ -53,6 +53,16 @@ module lsbf_train_manual #(
     end
   end
 
+  // Add the offset to the low half and pick the high half by its carry
+  // The boundary's high half plus one is formed beside the low add, so the
+  // 64-bit sum costs a 32-bit add after the beam is picked.
+  localparam HALF = TS_W / 2;
+
+  wire [OFFSET_W-1:0] offset = cfg_train_offset[pick_beam*OFFSET_W+:OFFSET_W];
+  wire [HALF:0] start_low = {1'b0, base_reg[HALF-1:0]} + {1'b0, offset};
+  wire [HALF-1:0] base_high_next = base_reg[TS_W-1:HALF] + 1'b1;
+  wire [HALF-1:0] start_high = start_low[HALF] ? base_high_next : base_reg[TS_W-1:HALF];
+
   // Note the windows of each boundary
   always @(posedge clk) begin
     if (!rst_n || stop) begin
@@ -76,7 +86,7 @@ module lsbf_train_manual #(
     end else if (load) begin
       valid_reg <= 1'b1;
       beam_reg <= pick_beam;
-      start_reg <= base_reg + {{(TS_W - OFFSET_W) {1'b0}}, cfg_train_offset[pick_beam*OFFSET_W+:OFFSET_W]};
+      start_reg <= {start_high, start_low[HALF-1:0]};
       slot_reg <= train_slot[pick_beam*SLOT_W+:SLOT_W];
     end else if (treq_ready) begin
       valid_reg <= 1'b0;
