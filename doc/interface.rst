@@ -1248,8 +1248,15 @@ Requests that meet
      - both happen, an inserted entry is never applied in the cycle it is
        judged
    * - Insertion and the cancel of a timestamp load in one cycle
-     - the load cancels what was queued before that cycle, and the insertion
-       judged in the load cycle uses the new ``now`` and stays
+     - the load cancels what was queued before that cycle. The insertion
+       judged in the load cycle uses the new ``now`` and stays, unless it
+       waited for the sequencer since before that cycle, which makes it
+       stale
+   * - Software push and a timestamp load
+     - the push is planned in the cycle in which the sequencer first sees
+       it, two cycles before ``BVALID`` rises when no other source
+       requests. A load cycle after that cycle and at or before the
+       judgement makes the push stale (``SLVERR``, ``SEQ_STATUS`` code 5)
    * - ``SHADOW_CTRL`` and a state change of the same beam
      - the write is judged on the state before the change
    * - ``SHADOW_CTRL.READY`` and a generator run that holds the beam's
@@ -3135,7 +3142,10 @@ Timestamp load and resets
 While a timestamp load is pending the scheduler posts nothing. In the load
 cycle the sequencer cancels every queued command, and the scheduler drops
 its queued handover (the roles stay as they were), its waiting window
-requests and its record of queued swaps. It plans again from the new
+requests and its record of queued swaps. Each command is planned in the
+cycle in which the scheduler forms it, so only a command that waits for the
+sequencer across a load cycle is refused as stale. A stale swap is treated
+like any refused swap, and its shadow is discarded to free. It plans again from the new
 boundaries: cancelled swaps are queued again, and the next handover
 decision is made for the first boundary of the new time base.
 

@@ -208,6 +208,11 @@ slave raises ``BVALID`` or ``RVALID`` in that same cycle through a gate, then
 holds the response in its own registers until the master takes it. The slave
 also issues its next request in the ``reg_ack`` cycle.
 
+The register block takes ``now_reg`` one cycle ahead (``LSBF_LEAD_REG`` 1) and
+registers it, so timestamp reads see this cycle's ``now``. A software push
+carries ``epoch_reg`` of the request's first cycle, which is the epoch of the
+cycle in which the push is first presented to the sequencer.
+
 The register block takes a request in its first cycle and registers every
 signal it sends to another unit. Writes to its own registers are staged one
 cycle, so that they land with the strobes that leave the block, and every
@@ -681,6 +686,10 @@ Training correlator
   ``frame_last`` from the time base. The timer uses ``frame_last`` rather than
   ``frame_next``, because ``frame_next`` already names the following
   boundary when ``frame_boundary`` is high.
+- The manual timer reads no ``now``, so its copy ``now_man`` is left
+  unconnected and ``LSBF_LEAD_MAN`` stays 0. It adds ``TRAIN_OFFSET`` to the
+  low half of ``frame_last`` and picks the high half or the high half plus
+  one, formed beside the add, by the carry.
 - The correlator takes the time base's ``load_pending`` to hold the late
   test of armed windows across a timestamp load.
 - The shared reciprocal ``lsbf_recip`` (W = 24) sits inside the correlator.
@@ -787,6 +796,15 @@ Handover scheduler
   only for an ``INIT`` that the scheduler allows (``init_allowed``).
 - The top level takes the scheduler's training request while ``CTRL.AUTO``
   is set, and shows ``beam_mast`` in ``m_beam_tid`` for automatic beams.
+- The scheduler takes ``now_ho`` two cycles ahead (``LSBF_LEAD_HO`` 2) and
+  registers it twice, once for next cycle's ``now`` and once for this
+  cycle's. The window lateness test subtracts the low halves in ``TQ_HIGH``
+  against next cycle's ``now`` and registers the borrow, and ``TQ_CHECK``
+  finishes with the high halves, so the request timing is unchanged. The
+  early timestamp of a commit steps each half back on its own, with the low
+  half's borrow noted when the request is formed.
+- The scheduler stamps ``req_epoch`` with the epoch of this cycle's ``now`` in
+  the cycle it forms a request.
 
 Doppler tracker
 ~~~~~~~~~~~~~~~

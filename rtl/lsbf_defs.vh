@@ -62,9 +62,9 @@
 
 // Lead of each copy of now over the timestamp, in cycles (0 to 12)
 `define LSBF_LEAD_SEQ 4'd0
-`define LSBF_LEAD_HO 4'd0
+`define LSBF_LEAD_HO 4'd2
 `define LSBF_LEAD_TRK 4'd0
-`define LSBF_LEAD_REG 4'd0
+`define LSBF_LEAD_REG 4'd1
 `define LSBF_LEAD_MAN 4'd0
 `define LSBF_LEAD_GEO 4'd0
 `define LSBF_LEAD_ING 4'd0

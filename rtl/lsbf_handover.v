@@ -20,7 +20,8 @@ module lsbf_handover #(
     input  wire [        `LSBF_HO_MARGIN_W-1:0] cfg_margin,
     input  wire [        `LSBF_FRAME_LEN_W-1:0] cfg_frame_len,
     input  wire [      `LSBF_DATA_W*N_BEAM-1:0] cfg_train_offset,
-    input  wire [               `LSBF_TS_W-1:0] ts_now,
+    input  wire [               `LSBF_TS_W-1:0] now_ho,
+    input  wire                                 epoch_ho,
     input  wire                                 load_pending,
     input  wire                                 load_done,
     input  wire                                 frame_boundary,
@@ -43,6 +44,7 @@ module lsbf_handover #(
     output wire [                          1:0] req_beam,
     output wire                                 req_imm,
     output wire [               `LSBF_TS_W-1:0] req_ts,
+    output wire                                 req_epoch,
     output wire [             `LSBF_DATA_W-1:0] req_arg0,
     output wire [             `LSBF_DATA_W-1:0] req_arg1,
     input  wire                                 rsp_valid,
@@ -70,6 +72,7 @@ module lsbf_handover #(
 );
 
   localparam TS_W = `LSBF_TS_W;
+  localparam HALF = TS_W / 2;
   localparam DW = `LSBF_DATA_W;
   localparam MW = `LSBF_MAST_IDX_W;
   localparam UW = `LSBF_DIR_W;
@@ -91,6 +94,21 @@ module lsbf_handover #(
   localparam [1:0] WHAT_INIT = 2'd0;
   localparam [1:0] WHAT_COMMIT = 2'd1;
   localparam [1:0] WHAT_SWAP = 2'd2;
+
+  // Align the early copy of now
+  // The time base sends now two cycles ahead. One register gives next
+  // cycle's now for the split lateness check, a second gives this cycle's.
+  reg [TS_W-1:0] now_next_reg;
+  reg [TS_W-1:0] now_cur_reg;
+  reg            epoch_next_reg;
+  reg            epoch_cur_reg;
+
+  always @(posedge clk) begin
+    now_next_reg   <= now_ho;
+    now_cur_reg    <= now_next_reg;
+    epoch_next_reg <= epoch_ho;
+    epoch_cur_reg  <= epoch_next_reg;
+  end
 
   integer              b;
 
@@ -236,7 +254,7 @@ module lsbf_handover #(
     if (clear) begin
       commit_hit_reg <= 1'b0;
     end else begin
-      commit_hit_reg <= commit_pending_reg && ts_now == commit_early_reg;
+      commit_hit_reg <= commit_pending_reg && now_cur_reg == commit_early_reg;
     end
   end
 
@@ -322,7 +340,7 @@ module lsbf_handover #(
       .clk             (clk),
       .rst_n           (rst_n),
       .flush           (ctl_rst || !ctrl_auto),
-      .ts_now          (ts_now),
+      .now_next        (now_next_reg),
       .load_pending    (load_pending),
       .load_done       (load_done),
       .frame_boundary  (frame_boundary),
@@ -406,24 +424,39 @@ module lsbf_handover #(
     end
   end
 
+  // Stamp each command with the epoch it was planned in
+  // Planned timestamps are dropped at a load and no command is loaded while
+  // one is pending or just done, so the epoch of the loading cycle is the
+  // epoch of the plan.
+  wire [TS_W-1:0] rq_ts_next = rq_init ? now_cur_reg : decide_ts_reg;
+  reg rq_low_zero_reg;
+  reg rq_epoch_reg;
+
   always @(posedge clk) begin
+    if (rq_init || rq_commit || rq_swap) begin
+      rq_ts_reg       <= rq_ts_next;
+      rq_low_zero_reg <= rq_ts_next[HALF-1:0] == {HALF{1'b0}};
+      rq_epoch_reg    <= epoch_cur_reg;
+    end
     if (rq_init) begin
-      rq_ts_reg   <= ts_now;
       rq_arg0_reg <= init_map_reg;
     end else if (rq_commit) begin
-      rq_ts_reg   <= decide_ts_reg;
       rq_arg0_reg <= commit_map_reg;
     end else if (rq_swap) begin
-      rq_ts_reg   <= decide_ts_reg;
       rq_arg0_reg <= {{(DW - 1) {1'b0}}, 1'b1} << swap_beam;
     end
   end
 
   // Prepare the cycle before a commit's boundary while the request waits
+  // Each half steps back on its own, the high one by the low half's borrow
+  // noted when the timestamp was loaded.
   reg [TS_W-1:0] rq_ts_early_reg;
 
   always @(posedge clk) begin
-    rq_ts_early_reg <= rq_ts_reg - 1'b1;
+    rq_ts_early_reg <= {
+      rq_ts_reg[TS_W-1:HALF] - {{(HALF - 1) {1'b0}}, rq_low_zero_reg},
+      rq_ts_reg[HALF-1:0] - 1'b1
+    };
   end
 
   // Track queued swaps and discard a refused one
@@ -602,6 +635,7 @@ module lsbf_handover #(
   assign req_beam            = rq_beam_reg;
   assign req_imm             = rq_imm_reg;
   assign req_ts              = rq_ts_reg;
+  assign req_epoch           = rq_epoch_reg;
   assign req_arg0            = rq_arg0_reg;
   assign req_arg1            = {DW{1'b0}};
 

@@ -9,7 +9,7 @@ module lsbf_ho_window #(
     input  wire                                 clk,
     input  wire                                 rst_n,
     input  wire                                 flush,
-    input  wire [               `LSBF_TS_W-1:0] ts_now,
+    input  wire [               `LSBF_TS_W-1:0] now_next,
     input  wire                                 load_pending,
     input  wire                                 load_done,
     input  wire                                 frame_boundary,
@@ -86,8 +86,24 @@ module lsbf_ho_window #(
 
   // Place the window on the predicted arrival, adding the offset and the
   // delay first and then the boundary in two halves
-  wire [TS_W-1:0] start_late = tq_start_reg - ts_now;
-  wire tq_late = start_late[TS_W-1] || (start_late < WIN_LEAD);
+
+  // Measure the lead of the window over now in two halves
+  // The low half is taken in TQ_HIGH against the next cycle's now, with its
+  // borrow, and the high half in TQ_CHECK, so no 64-bit subtract is needed.
+  reg  [  HALF:0] late_low_reg;
+  reg  [HALF-1:0] late_now_high_reg;
+
+  always @(posedge clk) begin
+    if (tq_state_reg == TQ_HIGH) begin
+      late_low_reg      <= {1'b0, tq_low_reg[HALF-1:0]} - {1'b0, now_next[HALF-1:0]};
+      late_now_high_reg <= now_next[TS_W-1:HALF];
+    end
+  end
+
+  wire [HALF-1:0] late_high = tq_start_reg[TS_W-1:HALF] - late_now_high_reg -
+      {{(HALF - 1) {1'b0}}, late_low_reg[HALF]};
+  wire tq_late = late_high[HALF-1] ||
+      (late_high == {HALF{1'b0}} && late_low_reg[HALF-1:0] < WIN_LEAD[HALF-1:0]);
 
   // Round the delay to samples and step back half the search window in one
   // subtract: ((d + 128) >> 8) - 8 equals (d - 1920) >> 8.

@@ -22,7 +22,8 @@ module lsbf_regs #(
     output wire                                 reg_ack,
     output wire [             `LSBF_DATA_W-1:0] reg_rdata,
     output wire                                 reg_err,
-    input  wire [               `LSBF_TS_W-1:0] ts_now,
+    input  wire [               `LSBF_TS_W-1:0] now_reg,
+    input  wire                                 epoch_reg,
     input  wire [               `LSBF_TS_W-1:0] frame_next,
     input  wire                                 load_done,
     output wire [        `LSBF_FRAME_LEN_W-1:0] cfg_frame_len,
@@ -91,6 +92,7 @@ module lsbf_regs #(
     output wire [                          1:0] sw_req_beam,
     output wire                                 sw_req_imm,
     output wire [               `LSBF_TS_W-1:0] sw_req_ts,
+    output wire                                 sw_req_epoch,
     output wire [             `LSBF_DATA_W-1:0] sw_req_arg0,
     output wire [             `LSBF_DATA_W-1:0] sw_req_arg1,
     input  wire                                 rsp_valid,
@@ -117,6 +119,16 @@ module lsbf_regs #(
 );
 
   localparam DW = `LSBF_DATA_W;
+
+  // Align the early copy of now
+  // The time base sends now one cycle ahead, so this register holds now of
+  // the current cycle for timestamp reads. The epoch stays one cycle ahead,
+  // because a push is stamped with the epoch of the cycle it is presented in.
+  reg [`LSBF_TS_W-1:0] now_cur_reg;
+
+  always @(posedge clk) begin
+    now_cur_reg <= now_reg;
+  end
 
   // Track push progress
   wire push_start;
@@ -215,7 +227,8 @@ module lsbf_regs #(
       .wmask         (wmask),
       .err           (glb_err),
       .rd_word       (glb_word),
-      .ts_now        (ts_now),
+      .ts_now        (now_cur_reg),
+      .epoch_next    (epoch_reg),
       .frame_next    (frame_next),
       .load_done     (load_done),
       .cfg_frame_len (cfg_frame_len),
@@ -241,6 +254,7 @@ module lsbf_regs #(
       .sw_req_beam   (sw_req_beam),
       .sw_req_imm    (sw_req_imm),
       .sw_req_ts     (sw_req_ts),
+      .sw_req_epoch  (sw_req_epoch),
       .sw_req_arg0   (sw_req_arg0),
       .sw_req_arg1   (sw_req_arg1),
       .rsp_valid     (rsp_valid),

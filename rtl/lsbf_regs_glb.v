@@ -19,6 +19,7 @@ module lsbf_regs_glb #(
     output wire                         err,
     output wire [     `LSBF_DATA_W-1:0] rd_word,
     input  wire [       `LSBF_TS_W-1:0] ts_now,
+    input  wire                         epoch_next,
     input  wire [       `LSBF_TS_W-1:0] frame_next,
     input  wire                         load_done,
     output wire [`LSBF_FRAME_LEN_W-1:0] cfg_frame_len,
@@ -44,6 +45,7 @@ module lsbf_regs_glb #(
     output wire [                  1:0] sw_req_beam,
     output wire                         sw_req_imm,
     output wire [       `LSBF_TS_W-1:0] sw_req_ts,
+    output wire                         sw_req_epoch,
     output wire [     `LSBF_DATA_W-1:0] sw_req_arg0,
     output wire [     `LSBF_DATA_W-1:0] sw_req_arg1,
     input  wire                         rsp_valid,
@@ -358,6 +360,13 @@ module lsbf_regs_glb #(
 
   assign push_start = wr_push && push_bit;
 
+  // Stamp the push with the epoch of the cycle it is presented in
+  reg sw_req_epoch_reg;
+
+  always @(posedge clk) begin
+    if (push_start) sw_req_epoch_reg <= epoch_next;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       sw_req_valid_reg <= 1'b0;
@@ -432,6 +441,7 @@ module lsbf_regs_glb #(
   assign sw_req_beam    = cmd_ctrl_reg[`LSBF_CMD_CTRL_BEAM];
   assign sw_req_imm     = cmd_ctrl_reg[`LSBF_CMD_CTRL_IMM];
   assign sw_req_ts      = {cmd_ts_hi_reg, cmd_ts_lo_reg};
+  assign sw_req_epoch   = sw_req_epoch_reg;
   assign sw_req_arg0    = cmd_arg0_reg;
   assign sw_req_arg1    = cmd_arg1_reg;
 

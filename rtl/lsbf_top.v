@@ -189,6 +189,8 @@ module lsbf_top #(
   wire [1:0] sw_req_beam;
   wire sw_req_imm;
   wire [`LSBF_TS_W-1:0] sw_req_ts;
+  wire sw_req_epoch;
+  wire ho_req_epoch;
   wire [`LSBF_DATA_W-1:0] sw_req_arg0;
   wire [`LSBF_DATA_W-1:0] sw_req_arg1;
   wire rsp_valid;
@@ -459,10 +461,9 @@ module lsbf_top #(
   assign req_arg0[`LSBF_SRC_SW*`LSBF_DATA_W+:`LSBF_DATA_W] = sw_req_arg0;
   assign req_arg1[`LSBF_SRC_SW*`LSBF_DATA_W+:`LSBF_DATA_W] = sw_req_arg1;
 
-  // Stamp software and scheduler commands with their copy's epoch until they stamp their own
-  // A command from these sources is then never judged stale, as before the epochs.
-  assign req_epoch[`LSBF_SRC_SW] = epoch_reg;
-  assign req_epoch[`LSBF_SRC_HO] = epoch_ho;
+  // Software and scheduler commands carry the epoch they were planned in
+  assign req_epoch[`LSBF_SRC_SW] = sw_req_epoch;
+  assign req_epoch[`LSBF_SRC_HO] = ho_req_epoch;
 
   lsbf_timebase u_timebase (
       .clk           (clk),
@@ -540,7 +541,8 @@ module lsbf_top #(
       .reg_ack          (reg_ack),
       .reg_rdata        (reg_rdata),
       .reg_err          (reg_err),
-      .ts_now           (now_reg),
+      .now_reg          (now_reg),
+      .epoch_reg        (epoch_reg),
       .frame_next       (frame_next),
       .load_done        (load_done),
       .cfg_frame_len    (cfg_frame_len),
@@ -609,6 +611,7 @@ module lsbf_top #(
       .sw_req_beam      (sw_req_beam),
       .sw_req_imm       (sw_req_imm),
       .sw_req_ts        (sw_req_ts),
+      .sw_req_epoch     (sw_req_epoch),
       .sw_req_arg0      (sw_req_arg0),
       .sw_req_arg1      (sw_req_arg1),
       .rsp_valid        (rsp_valid),
@@ -1191,7 +1194,8 @@ module lsbf_top #(
       .cfg_margin         (cfg_margin),
       .cfg_frame_len      (cfg_frame_len),
       .cfg_train_offset   (cfg_train_offset),
-      .ts_now             (now_ho),
+      .now_ho             (now_ho),
+      .epoch_ho           (epoch_ho),
       .load_pending       (load_pending),
       .load_done          (load_done),
       .frame_boundary     (frame_boundary),
@@ -1214,6 +1218,7 @@ module lsbf_top #(
       .req_beam           (req_beam[`LSBF_SRC_HO*2+:2]),
       .req_imm            (req_imm[`LSBF_SRC_HO]),
       .req_ts             (req_ts[`LSBF_SRC_HO*`LSBF_TS_W+:`LSBF_TS_W]),
+      .req_epoch          (ho_req_epoch),
       .req_arg0           (req_arg0[`LSBF_SRC_HO*`LSBF_DATA_W+:`LSBF_DATA_W]),
       .req_arg1           (req_arg1[`LSBF_SRC_HO*`LSBF_DATA_W+:`LSBF_DATA_W]),
       .rsp_valid          (rsp_valid),

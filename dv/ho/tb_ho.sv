@@ -55,10 +55,15 @@ module tb_ho #(
   endtask
 
   // Time base
+  // The scheduler's copy of now runs ahead by its lead, so the bench delays
+  // it by as much to check against now itself.
   logic frame_sync = 1'b0;
   logic load_arm = 1'b0;
   logic [63:0] load_value = '0;
   logic [63:0] ts_now;
+  logic [63:0] now_ho;
+  logic epoch_ho;
+  logic req_epoch;
   logic load_pending;
   logic load_done;
   logic [63:0] load_delta;
@@ -73,7 +78,8 @@ module tb_ho #(
       .cfg_frame_len (frame_len),
       .cfg_load_value(load_value),
       .load_arm      (load_arm),
-      .now_ho        (ts_now),
+      .now_ho        (now_ho),
+      .epoch_ho      (epoch_ho),
       .load_pending  (load_pending),
       .load_done     (load_done),
       .load_delta    (load_delta),
@@ -81,6 +87,24 @@ module tb_ho #(
       .frame_last    (frame_last),
       .frame_next    (frame_next)
   );
+
+  localparam int LEAD_HO = int'(`LSBF_LEAD_HO);
+
+  logic [63:0] now_late[16];
+  logic epoch_late[16];
+  logic epoch_now;
+
+  always_ff @(posedge clk) begin
+    now_late[0]   <= now_ho;
+    epoch_late[0] <= epoch_ho;
+    for (int i = 1; i < 16; i++) begin
+      now_late[i]   <= now_late[i-1];
+      epoch_late[i] <= epoch_late[i-1];
+    end
+  end
+
+  assign ts_now    = LEAD_HO == 0 ? now_ho : now_late[LEAD_HO-1];
+  assign epoch_now = LEAD_HO == 0 ? epoch_ho : epoch_late[LEAD_HO-1];
 
   // Register window
   logic win_req = 1'b0;
@@ -195,7 +219,8 @@ module tb_ho #(
       .cfg_margin         (cfg_margin),
       .cfg_frame_len      (frame_len),
       .cfg_train_offset   (train_offsets),
-      .ts_now             (ts_now),
+      .now_ho             (now_ho),
+      .epoch_ho           (epoch_ho),
       .load_pending       (load_pending),
       .load_done          (load_done),
       .frame_boundary     (frame_boundary),
@@ -218,6 +243,7 @@ module tb_ho #(
       .req_beam           (req_beam),
       .req_imm            (req_imm),
       .req_ts             (req_ts),
+      .req_epoch          (req_epoch),
       .req_arg0           (req_arg0),
       .req_arg1           (req_arg1),
       .rsp_valid          (rsp_valid),
@@ -466,6 +492,9 @@ module tb_ho #(
         if (!req_imm && longint'(req_ts) < longint'(ts_now) + D_MIN)
           fail($sformatf("late command kind %0d at %0d, now %0d", req_kind, req_ts, ts_now));
         if (load_pending) fail("request during a pending timestamp load");
+        if (req_epoch !== epoch_now)
+          fail($sformatf("command kind %0d stamped with epoch %0d in epoch %0d", req_kind, req_epoch,
+                         epoch_now));
         if (req_kind == 2'd0 && shadow[req_beam] != SH_READY)
           fail($sformatf("swap of beam %0d whose shadow is %0d", req_beam, shadow[req_beam]));
         if (req_kind == 2'd0) check_swap_timing(req_beam, req_imm, longint'(req_ts));

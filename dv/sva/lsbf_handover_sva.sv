@@ -137,7 +137,7 @@ bind lsbf_handover lsbf_handover_sva #(
     .rst_n             (rst_n),
     .ctl_rst           (ctl_rst),
     .ctrl_auto         (ctrl_auto),
-    .ts_now            (ts_now),
+    .ts_now            (now_cur_reg),
     .load_pending      (load_pending),
     .load_done         (load_done),
     .req_valid         (req_valid),
