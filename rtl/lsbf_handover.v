@@ -424,6 +424,24 @@ module lsbf_handover #(
     end
   end
 
+  // Mirror the request state and kind in flags that drive the port
+  reg rq_valid_reg;
+  reg rq_swap_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      rq_valid_reg <= 1'b0;
+      rq_swap_reg  <= 1'b0;
+    end else if (rq_state_reg == RQ_IDLE) begin
+      if (rq_init || rq_commit || rq_swap) begin
+        rq_valid_reg <= 1'b1;
+        rq_swap_reg  <= !rq_init && !rq_commit;
+      end
+    end else if (rq_state_reg == RQ_VALID && req_ready) begin
+      rq_valid_reg <= 1'b0;
+    end
+  end
+
   // Stamp each command with the epoch it was planned in
   // Planned timestamps are dropped at a load and no command is loaded while
   // one is pending or just done, so the epoch of the loading cycle is the
@@ -630,8 +648,8 @@ module lsbf_handover #(
   assign init_allowed        = AUTO_OK && ctrl_auto;
   assign init_busy           = init_pending_reg;
 
-  assign req_valid           = rq_state_reg == RQ_VALID;
-  assign req_kind            = rq_what_reg == WHAT_SWAP ? `LSBF_KIND_SWAP : `LSBF_KIND_MAP;
+  assign req_valid           = rq_valid_reg;
+  assign req_kind            = rq_swap_reg ? `LSBF_KIND_SWAP : `LSBF_KIND_MAP;
   assign req_beam            = rq_beam_reg;
   assign req_imm             = rq_imm_reg;
   assign req_ts              = rq_ts_reg;

@@ -137,6 +137,19 @@ module lsbf_ho_window #(
     end
   end
 
+  // Mirror the valid state in a flag that drives the port
+  reg tq_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || load_done) begin
+      tq_valid_reg <= 1'b0;
+    end else if (tq_state_reg == TQ_CHECK) begin
+      tq_valid_reg <= !tq_late;
+    end else if (tq_state_reg == TQ_VALID && treq_ready) begin
+      tq_valid_reg <= 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (due_take) begin
       tq_offset_reg    <= cfg_train_offset[due_beam*DW+:DW];
@@ -157,7 +170,7 @@ module lsbf_ho_window #(
     end
   end
 
-  assign treq_valid = tq_state_reg == TQ_VALID;
+  assign treq_valid = tq_valid_reg;
   assign treq_beam = tq_beam_reg;
   assign treq_start = tq_start_reg;
   assign treq_slot = slot[tq_beam_reg*TW+:TW];

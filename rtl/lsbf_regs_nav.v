@@ -140,6 +140,23 @@ module lsbf_regs_nav #(
     end
   end
 
+  // Decide the mast table load in the first cycle to drive it from a register
+  reg             mast_load_reg;
+  reg [IDX_W-1:0] mast_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mast_load_reg <= 1'b0;
+    end else begin
+      mast_load_reg <= first && ctrl_write && !start_bad && win_wdata[LOAD_BIT] &&
+          win_wmask[LOAD_BIT];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (first) mast_index_reg <= ctrl_merged[IDX_W-1:0];
+  end
+
   // Count rejected records
   always @(posedge clk) begin
     if (!rst_n || cnt_clr) begin
@@ -156,7 +173,7 @@ module lsbf_regs_nav #(
   assign cfg_max_age     = max_age_reg;
   assign cfg_sample_rate = rate_reg;
   assign cfg_mast_start  = start_reg;
-  assign mast_load       = write_now && ctrl_write && win_wdata[LOAD_BIT] && win_wmask[LOAD_BIT];
-  assign mast_load_index = ctrl_merged[IDX_W-1:0];
+  assign mast_load       = mast_load_reg;
+  assign mast_load_index = mast_index_reg;
 
 endmodule
