@@ -10,6 +10,7 @@ module lsbf_handover_sva #(
     input logic                             ctl_rst,
     input logic                             ctrl_auto,
     input logic [           `LSBF_TS_W-1:0] ts_now,
+    input logic                             epoch_now,
     input logic                             load_pending,
     input logic                             load_done,
     input logic                             req_valid,
@@ -19,6 +20,7 @@ module lsbf_handover_sva #(
     input logic                             req_imm,
     input logic [           `LSBF_TS_W-1:0] req_ts,
     input logic [         `LSBF_DATA_W-1:0] req_arg0,
+    input logic                             req_epoch,
     input logic                             treq_valid,
     input logic                             treq_ready,
     input logic [                      1:0] treq_beam,
@@ -121,6 +123,16 @@ module lsbf_handover_sva #(
   a_mast_active :
   assert property (@(posedge clk) disable iff (!rst_n) beam_mast_valid != '0 |-> active_reg);
 
+  // Stamp a command with the epoch of the cycle that formed it, and hold it
+  a_req_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(req_valid) |-> req_epoch == $past(
+      epoch_now
+  ));
+  a_req_epoch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> $stable(
+      req_epoch
+  ));
+
   c_window :
   cover property (@(posedge clk) treq_valid && treq_ready);
   c_swap :
@@ -138,6 +150,7 @@ bind lsbf_handover lsbf_handover_sva #(
     .ctl_rst           (ctl_rst),
     .ctrl_auto         (ctrl_auto),
     .ts_now            (now_cur_reg),
+    .epoch_now         (epoch_cur_reg),
     .load_pending      (load_pending),
     .load_done         (load_done),
     .req_valid         (req_valid),
@@ -147,6 +160,7 @@ bind lsbf_handover lsbf_handover_sva #(
     .req_imm           (req_imm),
     .req_ts            (req_ts),
     .req_arg0          (req_arg0),
+    .req_epoch         (req_epoch),
     .treq_valid        (treq_valid),
     .treq_ready        (treq_ready),
     .treq_beam         (treq_beam),

@@ -79,7 +79,9 @@ module lsbf_regs_sva (
     input logic load_done,
     input logic sw_req_valid,
     input logic sw_req_ready,
-    input logic [132:0] sw_req_payload,
+    input logic [133:0] sw_req_payload,
+    input logic sw_req_epoch,
+    input logic epoch_reg,
     input logic rsp_valid,
     input logic [1:0] rsp_src,
     input logic coef_rd_en,
@@ -159,6 +161,10 @@ module lsbf_regs_sva (
   assert property (sw_req_valid && sw_req_ready |=>
       !sw_req_valid && (rsp_valid && rsp_src == `LSBF_SRC_SW));
 
+  // Stamp a push with the epoch of the cycle it is first presented in
+  a_push_epoch :
+  assert property ($rose(sw_req_valid) |-> sw_req_epoch == $past(epoch_reg));
+
   // Expect coefficient data two cycles after the read strobe
   a_coef_latency :
   assert property (coef_rd_en |-> ##2 coef_rd_valid);
@@ -195,7 +201,11 @@ bind lsbf_regs lsbf_regs_sva u_regs_sva (
     .load_done     (load_done),
     .sw_req_valid  (sw_req_valid),
     .sw_req_ready  (sw_req_ready),
-    .sw_req_payload({sw_req_kind, sw_req_beam, sw_req_imm, sw_req_ts, sw_req_arg0, sw_req_arg1}),
+    .sw_req_payload({
+      sw_req_epoch, sw_req_kind, sw_req_beam, sw_req_imm, sw_req_ts, sw_req_arg0, sw_req_arg1
+    }),
+    .sw_req_epoch  (sw_req_epoch),
+    .epoch_reg     (epoch_reg),
     .rsp_valid     (rsp_valid),
     .rsp_src       (rsp_src),
     .coef_rd_en    (coef_rd_en),
