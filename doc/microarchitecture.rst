@@ -409,7 +409,8 @@ position 26, indexed by physical beam. Each lane matches tags, so the
 Training requests come from the manual window timer (beams with
 ``TRAIN_CFG.EN`` while ``CTRL.AUTO`` is 0) or from the handover scheduler,
 through a multiplexer in the top level that takes the scheduler's request
-when ``CTRL.AUTO`` is set.
+when ``CTRL.AUTO`` is set. The register block drives that multiplexer from
+``treq_auto``, a flop of its own that always equals ``CTRL.AUTO``.
 
 .. list-table::
    :header-rows: 1

@@ -31,6 +31,7 @@ module lsbf_regs_glb #(
     output wire                         ctl_rst_start,
     output wire                         ctrl_tx_en,
     output wire                         ctrl_auto,
+    output wire                         treq_auto,
     output wire [           N_ELEM-1:0] elem_en,
     output wire                         cnt_clr,
     input  wire [           N_BEAM-1:0] master_sel,
@@ -280,6 +281,19 @@ module lsbf_regs_glb #(
     end
   end
 
+  // Keep a copy of CTRL.AUTO for the training request select alone
+  // The select fans out to every bit of the request on its way to the
+  // correlator's start tag, so it gets a flop of its own.
+  reg treq_auto_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      treq_auto_reg <= 1'b0;
+    end else if (wr_ctrl && wr_mask_reg[`LSBF_CTRL_AUTO]) begin
+      treq_auto_reg <= wr_data_reg[`LSBF_CTRL_AUTO];
+    end
+  end
+
   // Register the strobes that leave the block
   // A CMD write arms the load one cycle late, in step with its counter clear.
   reg arm_set_reg;
@@ -433,6 +447,7 @@ module lsbf_regs_glb #(
   assign ctl_rst_start  = ctl_first_reg;
   assign ctrl_tx_en     = ctrl_reg[`LSBF_CTRL_TX_EN];
   assign ctrl_auto      = ctrl_reg[`LSBF_CTRL_AUTO];
+  assign treq_auto      = treq_auto_reg;
   assign elem_en        = elem_en_reg;
   assign cnt_clr        = cnt_clr_reg;
 

@@ -87,6 +87,7 @@ module lsbf_top #(
   wire ctl_rst_start;
   wire ctrl_tx_en;
   wire ctrl_auto;
+  wire treq_auto;
   wire cnt_clr;
 
   // Register bus
@@ -397,12 +398,12 @@ module lsbf_top #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Take training requests from the scheduler in automatic mode
-  assign treq_valid = ctrl_auto ? ho_treq_valid : man_treq_valid;
-  assign treq_beam = ctrl_auto ? ho_treq_beam : man_treq_beam;
-  assign treq_start = ctrl_auto ? ho_treq_start : man_treq_start;
-  assign treq_slot = ctrl_auto ? ho_treq_slot : man_treq_slot;
-  assign treq_lag_set = ctrl_auto ? ho_treq_lag_set : man_treq_lag_set;
-  assign treq_lag = ctrl_auto ? ho_treq_lag : man_treq_lag;
+  assign treq_valid = treq_auto ? ho_treq_valid : man_treq_valid;
+  assign treq_beam = treq_auto ? ho_treq_beam : man_treq_beam;
+  assign treq_start = treq_auto ? ho_treq_start : man_treq_start;
+  assign treq_slot = treq_auto ? ho_treq_slot : man_treq_slot;
+  assign treq_lag_set = treq_auto ? ho_treq_lag_set : man_treq_lag_set;
+  assign treq_lag = treq_auto ? ho_treq_lag : man_treq_lag;
   assign resteer_req = resteer_sw | ho_resteer_req;
 
   // Pick each beam's mast and steering source
@@ -554,6 +555,7 @@ module lsbf_top #(
       .ctl_rst_start    (ctl_rst_start),
       .ctrl_tx_en       (ctrl_tx_en),
       .ctrl_auto        (ctrl_auto),
+      .treq_auto        (treq_auto),
       .elem_en          (elem_en),
       .cfg_dc           (cfg_dc),
       .cfg_gain_i       (cfg_gain_i),
@@ -943,7 +945,7 @@ module lsbf_top #(
       .frame_boundary  (frame_boundary),
       .frame_last      (frame_last),
       .treq_valid      (man_treq_valid),
-      .treq_ready      (treq_ready && !ctrl_auto),
+      .treq_ready      (treq_ready && !treq_auto),
       .treq_beam       (man_treq_beam),
       .treq_start      (man_treq_start),
       .treq_slot       (man_treq_slot),
@@ -1225,7 +1227,7 @@ module lsbf_top #(
       .rsp_src            (rsp_src),
       .rsp_refused        (rsp_refused),
       .treq_valid         (ho_treq_valid),
-      .treq_ready         (treq_ready && ctrl_auto),
+      .treq_ready         (treq_ready && treq_auto),
       .treq_beam          (ho_treq_beam),
       .treq_start         (ho_treq_start),
       .treq_slot          (ho_treq_slot),

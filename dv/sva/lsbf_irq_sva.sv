@@ -82,6 +82,8 @@ module lsbf_regs_sva (
     input logic [133:0] sw_req_payload,
     input logic sw_req_epoch,
     input logic epoch_reg,
+    input logic ctrl_auto,
+    input logic treq_auto,
     input logic rsp_valid,
     input logic [1:0] rsp_src,
     input logic coef_rd_en,
@@ -165,6 +167,10 @@ module lsbf_regs_sva (
   a_push_epoch :
   assert property ($rose(sw_req_valid) |-> sw_req_epoch == $past(epoch_reg));
 
+  // Keep the training select equal to CTRL.AUTO
+  a_treq_auto :
+  assert property (treq_auto == ctrl_auto);
+
   // Expect coefficient data two cycles after the read strobe
   a_coef_latency :
   assert property (coef_rd_en |-> ##2 coef_rd_valid);
@@ -206,6 +212,8 @@ bind lsbf_regs lsbf_regs_sva u_regs_sva (
     }),
     .sw_req_epoch  (sw_req_epoch),
     .epoch_reg     (epoch_reg),
+    .ctrl_auto     (ctrl_auto),
+    .treq_auto     (treq_auto),
     .rsp_valid     (rsp_valid),
     .rsp_src       (rsp_src),
     .coef_rd_en    (coef_rd_en),
