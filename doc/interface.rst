@@ -3142,12 +3142,14 @@ Timestamp load and resets
 While a timestamp load is pending the scheduler posts nothing. In the load
 cycle the sequencer cancels every queued command, and the scheduler drops
 its queued handover (the roles stay as they were), its waiting window
-requests and its record of queued swaps. Each command is planned in the
-cycle in which the scheduler forms it, so only a command that waits for the
-sequencer across a load cycle is refused as stale. A stale swap is treated
-like any refused swap, and its shadow is discarded to free. It plans again from the new
+requests and its record of queued swaps. It plans again from the new
 boundaries: cancelled swaps are queued again, and the next handover
 decision is made for the first boundary of the new time base.
+
+Each command is planned in the cycle in which the scheduler forms it, so
+only a command that waits for the sequencer across a load cycle is refused
+as stale. A stale swap is treated like any refused swap, and its shadow is
+discarded to free.
 
 The control-plane reset (``RESET.CTL``) and ``rst_n`` return the scheduler
 to its reset state: no roles, no masts, not active, alarms and counts
