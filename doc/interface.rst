@@ -362,6 +362,11 @@ with the first reason that holds, in this order:
      - Code
      - Condition
      - Status bit
+   * - stale
+     - 5
+     - planned on the time base before a timestamp load whose load cycle
+       is at or before the judgement
+     - ``CANCEL``
    * - invalid
      - 4
      - kind 3, an NCO load for a beam ``>= N_BEAM``, a swap mask with a bit
@@ -380,6 +385,16 @@ with the first reason that holds, in this order:
      - 3
      - a swap for a beam whose shadow is not ready
      - ``SWAP_REFUSED``
+
+Each timestamp load starts a new epoch of the time base in its load cycle.
+A command carries the epoch of the cycle in which its source read ``now`` to
+plan it, and it is stale when that epoch differs from the epoch of its
+judgement cycle. The tracker plans a load in its cycle ``c`` (see Doppler
+tracker, NCO loads). A stale command is counted as cancelled,
+so ``CANCEL_CNT`` grows by 1 and ``INT_STAT.CANCEL`` is set, and ``LATE`` is
+not set even when ``T`` is also late. When the queue is cancelled in the
+same cycle, ``CANCEL_CNT`` grows by both numbers. A stale swap is never
+queued, so its shadows stay ready (see Coefficient banks and shadows).
 
 An immediate command gets ``T = now + D_MIN`` and is never late. A command
 with ``T = now + D_MIN`` is applied on sample ``T``, one with
@@ -725,7 +740,8 @@ Global registers
      - RO
      - 0
      - 4:0 entries queued, 8 last push refused, 11:9 reason code of the
-       last push (0 when it was queued)
+       last push (0 when it was queued, 5 when it was planned before a
+       timestamp load and refused as stale)
    * - 0x06C
      - ``LATE_TS_LO``
      - RO
@@ -1240,8 +1256,15 @@ Requests that meet
      - both happen, an inserted entry is never applied in the cycle it is
        judged
    * - Insertion and the cancel of a timestamp load in one cycle
-     - the load cancels what was queued before that cycle, and the insertion
-       judged in the load cycle uses the new ``now`` and stays
+     - the load cancels what was queued before that cycle. The insertion
+       judged in the load cycle uses the new ``now`` and stays, unless it
+       waited for the sequencer since before that cycle, which makes it
+       stale
+   * - Software push and a timestamp load
+     - the push is planned in the cycle in which the sequencer first sees
+       it, two cycles before ``BVALID`` rises when no other source
+       requests. A load cycle after that cycle and at or before the
+       judgement makes the push stale (``SLVERR``, ``SEQ_STATUS`` code 5)
    * - ``SHADOW_CTRL`` and a state change of the same beam
      - the write is judged on the state before the change
    * - ``SHADOW_CTRL.READY`` and a generator run that holds the beam's
@@ -3165,6 +3188,11 @@ requests and its record of queued swaps. It plans again from the new
 boundaries: cancelled swaps are queued again, and the next handover
 decision is made for the first boundary of the new time base.
 
+Each command is planned in the cycle in which the scheduler forms it, so
+only a command that waits for the sequencer across a load cycle is refused
+as stale. A stale swap is treated like any refused swap, and its shadow is
+discarded to free.
+
 The control-plane reset (``RESET.CTL``) and ``rst_n`` return the scheduler
 to its reset state: no roles, no masts, not active, alarms and counts
 cleared. The registers of the ``ho`` window keep their values under the
@@ -3535,7 +3563,8 @@ While a timestamp load is pending the tracker posts nothing. In the load
 cycle it drops every waiting load and moves ``t_int`` and ``t_g`` by the
 load's delta, so its corrections carry over. A load that was being computed
 is dropped too, but the loop update of its measurement may already have
-been made. Its next load follows the next
+been made. A load posted before the load cycle and taken in it or later
+belongs to the old epoch and is refused as stale. Its next load follows the next
 measurement or multiple of 2^18 of the new time base. The control-plane
 reset and ``rst_n`` clear every beam to off.
 

@@ -215,15 +215,60 @@ waiting, issues the read first.
      - byte strobes
    * - ``reg_ack``
      - in
-     - done in this cycle, a write takes effect at the end of it
+     - done, one cycle long, from a register
    * - ``reg_rdata[31:0]``
      - in
-     - read data with ``reg_ack``
+     - read data with ``reg_ack``, 0 on an error
    * - ``reg_err``
      - in
      - ``SLVERR`` with ``reg_ack``
 
-``BVALID`` and ``RVALID`` rise in the cycle after ``reg_ack``.
+The register block drives ``reg_ack``, ``reg_rdata`` and ``reg_err`` from its
+own registers. A write has taken effect in the cycle of ``reg_ack``, and the
+slave raises ``BVALID`` or ``RVALID`` in that same cycle through a gate, then
+holds the response in its own registers until the master takes it. The slave
+also issues its next request in the ``reg_ack`` cycle.
+
+The register block takes ``now_reg`` one cycle ahead (``LSBF_LEAD_REG`` 1) and
+registers it, so timestamp reads see this cycle's ``now``. A software push
+carries ``epoch_reg`` of the request's first cycle, which is the epoch of the
+cycle in which the push is first presented to the sequencer.
+
+The register block takes a request in its first cycle and registers every
+signal it sends to another unit. Writes to its own registers are staged one
+cycle, so that they land with the strobes that leave the block, and every
+write of the block (including a refused one) is acknowledged two cycles after
+it is taken:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - ``reg_ack`` after the first request cycle ``c``
+     - Sample or judgement
+   * - write to the block's own registers, ``SHADOW_CTRL``, a coefficient or
+       a shift
+     - ``c + 2``
+     - judged in ``c + 1``, effect from ``c + 2``
+   * - read of the block's own registers
+     - ``c + 3``
+     - values of ``c``
+   * - coefficient read
+     - ``c + 4``
+     - the bank reads in ``c + 1``
+   * - window access (``win_ack`` in cycle ``a``)
+     - write ``a + 1``, read ``a + 2``
+     - the window's own timing, see below
+   * - ``CMD_PUSH`` with ``PUSH`` set
+     - two cycles after the judgement
+     - the sequencer's judgement
+
+The beam state judges a ``SHADOW_CTRL`` write in ``c + 1`` and returns
+``sw_ctrl_err`` in that cycle. The coefficient and shift writes are judged in
+``c + 1`` as well, on the shadow state, master select and generator hold of
+that cycle, because the generator may take a shadow in the cycle the
+registered write reaches the bank. That judgement is the one gate on the
+register block's bank write ports.
 
 Sequencer requests
 ------------------
@@ -305,7 +350,11 @@ Storage that a unit owns (training slots, snapshots, the mast table) and the
 register groups of the adaptive loop and of navigation are served through a
 window port of the same shape. The register block holds the request until
 the unit acknowledges it, so a unit whose RAM is busy with the datapath
-simply acknowledges later.
+simply acknowledges later. The register block drives every ``win_*`` signal
+from its own registers, from the cycle after the request's first cycle to the
+``win_ack`` cycle, and holds read data one cycle more before ``reg_ack``, so
+that a window read returns the values of the same cycle relative to
+``RVALID`` as a read of the block's own registers.
 
 .. list-table::
    :header-rows: 1
@@ -383,7 +432,8 @@ position 26, indexed by physical beam. Each lane matches tags, so the
 Training requests come from the manual window timer (beams with
 ``TRAIN_CFG.EN`` while ``CTRL.AUTO`` is 0) or from the handover scheduler,
 through a multiplexer in the top level that takes the scheduler's request
-when ``CTRL.AUTO`` is set.
+when ``CTRL.AUTO`` is set. The register block drives that multiplexer from
+``treq_auto``, a flop of its own that always equals ``CTRL.AUTO``.
 
 .. list-table::
    :header-rows: 1
@@ -727,6 +777,10 @@ Training correlator
   ``frame_last`` from the time base. The timer uses ``frame_last`` rather than
   ``frame_next``, because ``frame_next`` already names the following
   boundary when ``frame_boundary`` is high.
+- The manual timer reads no ``now``, so its copy ``now_man`` is left
+  unconnected and ``LSBF_LEAD_MAN`` stays 0. It adds ``TRAIN_OFFSET`` to the
+  low half of ``frame_last`` and picks the high half or the high half plus
+  one, formed beside the add, by the carry.
 - The correlator takes the time base's ``load_pending`` to hold the late
   test of armed windows across a timestamp load.
 - The shared reciprocal ``lsbf_recip`` (W = 24) sits inside the correlator.
@@ -848,6 +902,15 @@ Handover scheduler
   only for an ``INIT`` that the scheduler allows (``init_allowed``).
 - The top level takes the scheduler's training request while ``CTRL.AUTO``
   is set, and shows ``beam_mast`` in ``m_beam_tid`` for automatic beams.
+- The scheduler takes ``now_ho`` two cycles ahead (``LSBF_LEAD_HO`` 2) and
+  registers it twice, once for next cycle's ``now`` and once for this
+  cycle's. The window lateness test subtracts the low halves in ``TQ_HIGH``
+  against next cycle's ``now`` and registers the borrow, and ``TQ_CHECK``
+  finishes with the high halves, so the request timing is unchanged. The
+  early timestamp of a commit steps each half back on its own, with the low
+  half's borrow noted when the request is formed.
+- The scheduler stamps ``req_epoch`` with the epoch of this cycle's ``now`` in
+  the cycle it forms a request.
 
 Doppler tracker
 ~~~~~~~~~~~~~~~

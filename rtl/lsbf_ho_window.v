@@ -9,7 +9,7 @@ module lsbf_ho_window #(
     input  wire                                 clk,
     input  wire                                 rst_n,
     input  wire                                 flush,
-    input  wire [               `LSBF_TS_W-1:0] ts_now,
+    input  wire [               `LSBF_TS_W-1:0] now_next,
     input  wire                                 load_pending,
     input  wire                                 load_done,
     input  wire                                 frame_boundary,
@@ -86,8 +86,24 @@ module lsbf_ho_window #(
 
   // Place the window on the predicted arrival, adding the offset and the
   // delay first and then the boundary in two halves
-  wire [TS_W-1:0] start_late = tq_start_reg - ts_now;
-  wire tq_late = start_late[TS_W-1] || (start_late < WIN_LEAD);
+
+  // Measure the lead of the window over now in two halves
+  // The low half is taken in TQ_HIGH against the next cycle's now, with its
+  // borrow, and the high half in TQ_CHECK, so no 64-bit subtract is needed.
+  reg  [  HALF:0] late_low_reg;
+  reg  [HALF-1:0] late_now_high_reg;
+
+  always @(posedge clk) begin
+    if (tq_state_reg == TQ_HIGH) begin
+      late_low_reg      <= {1'b0, tq_low_reg[HALF-1:0]} - {1'b0, now_next[HALF-1:0]};
+      late_now_high_reg <= now_next[TS_W-1:HALF];
+    end
+  end
+
+  wire [HALF-1:0] late_high = tq_start_reg[TS_W-1:HALF] - late_now_high_reg -
+      {{(HALF - 1) {1'b0}}, late_low_reg[HALF]};
+  wire tq_late = late_high[HALF-1] ||
+      (late_high == {HALF{1'b0}} && late_low_reg[HALF-1:0] < WIN_LEAD[HALF-1:0]);
 
   // Round the delay to samples and step back half the search window in one
   // subtract: ((d + 128) >> 8) - 8 equals (d - 1920) >> 8.
@@ -121,6 +137,19 @@ module lsbf_ho_window #(
     end
   end
 
+  // Mirror the valid state in a flag that drives the port
+  reg tq_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || load_done) begin
+      tq_valid_reg <= 1'b0;
+    end else if (tq_state_reg == TQ_CHECK) begin
+      tq_valid_reg <= !tq_late;
+    end else if (tq_state_reg == TQ_VALID && treq_ready) begin
+      tq_valid_reg <= 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (due_take) begin
       tq_offset_reg    <= cfg_train_offset[due_beam*DW+:DW];
@@ -141,7 +170,7 @@ module lsbf_ho_window #(
     end
   end
 
-  assign treq_valid = tq_state_reg == TQ_VALID;
+  assign treq_valid = tq_valid_reg;
   assign treq_beam = tq_beam_reg;
   assign treq_start = tq_start_reg;
   assign treq_slot = slot[tq_beam_reg*TW+:TW];

@@ -54,7 +54,22 @@ module lsbf_top #(
   localparam SRC_N = 3;
 
   // Time base
-  wire [`LSBF_TS_W-1:0] ts_now;
+  // The epochs and the manual timer's copy wait for the units that stamp with them
+  wire [`LSBF_TS_W-1:0] now_seq;
+  wire epoch_seq;
+  wire [`LSBF_TS_W-1:0] now_ho;
+  wire epoch_ho;
+  wire epoch_trk;
+  wire epoch_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`LSBF_TS_W-1:0] now_man;
+  wire epoch_man;
+  wire epoch_geo;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`LSBF_TS_W-1:0] now_trk;
+  wire [`LSBF_TS_W-1:0] now_reg;
+  wire [`LSBF_TS_W-1:0] now_geo;
+  wire [`LSBF_TS_W-1:0] now_ing;
   wire load_pending;
   wire load_done;
   wire [`LSBF_TS_W-1:0] load_delta;
@@ -72,6 +87,7 @@ module lsbf_top #(
   wire ctl_rst_start;
   wire ctrl_tx_en;
   wire ctrl_auto;
+  wire treq_auto;
   wire cnt_clr;
 
   // Register bus
@@ -162,6 +178,7 @@ module lsbf_top #(
   // Sequencer
   wire [SRC_N-1:0] req_valid;
   wire [SRC_N-1:0] req_ready;
+  wire [SRC_N-1:0] req_epoch;
   wire [SRC_N*`LSBF_KIND_W-1:0] req_kind;
   wire [SRC_N*2-1:0] req_beam;
   wire [SRC_N-1:0] req_imm;
@@ -173,6 +190,8 @@ module lsbf_top #(
   wire [1:0] sw_req_beam;
   wire sw_req_imm;
   wire [`LSBF_TS_W-1:0] sw_req_ts;
+  wire sw_req_epoch;
+  wire ho_req_epoch;
   wire [`LSBF_DATA_W-1:0] sw_req_arg0;
   wire [`LSBF_DATA_W-1:0] sw_req_arg1;
   wire rsp_valid;
@@ -401,12 +420,12 @@ module lsbf_top #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Take training requests from the scheduler in automatic mode
-  assign treq_valid = ctrl_auto ? ho_treq_valid : man_treq_valid;
-  assign treq_beam = ctrl_auto ? ho_treq_beam : man_treq_beam;
-  assign treq_start = ctrl_auto ? ho_treq_start : man_treq_start;
-  assign treq_slot = ctrl_auto ? ho_treq_slot : man_treq_slot;
-  assign treq_lag_set = ctrl_auto ? ho_treq_lag_set : man_treq_lag_set;
-  assign treq_lag = ctrl_auto ? ho_treq_lag : man_treq_lag;
+  assign treq_valid = treq_auto ? ho_treq_valid : man_treq_valid;
+  assign treq_beam = treq_auto ? ho_treq_beam : man_treq_beam;
+  assign treq_start = treq_auto ? ho_treq_start : man_treq_start;
+  assign treq_slot = treq_auto ? ho_treq_slot : man_treq_slot;
+  assign treq_lag_set = treq_auto ? ho_treq_lag_set : man_treq_lag_set;
+  assign treq_lag = treq_auto ? ho_treq_lag : man_treq_lag;
   assign resteer_req = resteer_sw | ho_resteer_req;
 
   // Pick each beam's mast and steering source
@@ -465,6 +484,10 @@ module lsbf_top #(
   assign req_arg0[`LSBF_SRC_SW*`LSBF_DATA_W+:`LSBF_DATA_W] = sw_req_arg0;
   assign req_arg1[`LSBF_SRC_SW*`LSBF_DATA_W+:`LSBF_DATA_W] = sw_req_arg1;
 
+  // Software and scheduler commands carry the epoch they were planned in
+  assign req_epoch[`LSBF_SRC_SW] = sw_req_epoch;
+  assign req_epoch[`LSBF_SRC_HO] = ho_req_epoch;
+
   lsbf_timebase u_timebase (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -472,7 +495,19 @@ module lsbf_top #(
       .cfg_frame_len (cfg_frame_len),
       .cfg_load_value(cfg_load_value),
       .load_arm      (load_arm),
-      .ts_now        (ts_now),
+      .now_seq       (now_seq),
+      .epoch_seq     (epoch_seq),
+      .now_ho        (now_ho),
+      .epoch_ho      (epoch_ho),
+      .now_trk       (now_trk),
+      .epoch_trk     (epoch_trk),
+      .now_reg       (now_reg),
+      .epoch_reg     (epoch_reg),
+      .now_man       (now_man),
+      .epoch_man     (epoch_man),
+      .now_geo       (now_geo),
+      .epoch_geo     (epoch_geo),
+      .now_ing       (now_ing),
       .load_pending  (load_pending),
       .load_done     (load_done),
       .load_delta    (load_delta),
@@ -529,7 +564,8 @@ module lsbf_top #(
       .reg_ack          (reg_ack),
       .reg_rdata        (reg_rdata),
       .reg_err          (reg_err),
-      .ts_now           (ts_now),
+      .now_reg          (now_reg),
+      .epoch_reg        (epoch_reg),
       .frame_next       (frame_next),
       .load_done        (load_done),
       .cfg_frame_len    (cfg_frame_len),
@@ -541,6 +577,7 @@ module lsbf_top #(
       .ctl_rst_start    (ctl_rst_start),
       .ctrl_tx_en       (ctrl_tx_en),
       .ctrl_auto        (ctrl_auto),
+      .treq_auto        (treq_auto),
       .elem_en          (elem_en),
       .cfg_dc           (cfg_dc),
       .cfg_gain_i       (cfg_gain_i),
@@ -598,6 +635,7 @@ module lsbf_top #(
       .sw_req_beam      (sw_req_beam),
       .sw_req_imm       (sw_req_imm),
       .sw_req_ts        (sw_req_ts),
+      .sw_req_epoch     (sw_req_epoch),
       .sw_req_arg0      (sw_req_arg0),
       .sw_req_arg1      (sw_req_arg1),
       .rsp_valid        (rsp_valid),
@@ -687,10 +725,12 @@ module lsbf_top #(
       .rst_n          (rst_n),
       .ctl_rst        (ctl_rst),
       .ctl_rst_start  (ctl_rst_start),
-      .ts_now         (ts_now),
+      .ts_now         (now_seq),
+      .epoch_seq      (epoch_seq),
       .load_pending   (load_pending),
       .load_done      (load_done),
       .req_valid      (req_valid),
+      .req_epoch      (req_epoch),
       .req_ready      (req_ready),
       .req_kind       (req_kind),
       .req_beam       (req_beam),
@@ -756,7 +796,7 @@ module lsbf_top #(
       .rx_rst       (rx_rst),
       .s_elem_tvalid(s_elem_tvalid),
       .s_elem_tdata (s_elem_tdata),
-      .ts_now       (ts_now),
+      .ts_now       (now_ing),
       .elem_en      (elem_en),
       .cfg_dc       (cfg_dc),
       .cfg_gain_i   (cfg_gain_i),
@@ -932,7 +972,7 @@ module lsbf_top #(
       .frame_boundary  (frame_boundary),
       .frame_last      (frame_last),
       .treq_valid      (man_treq_valid),
-      .treq_ready      (treq_ready && !ctrl_auto),
+      .treq_ready      (treq_ready && !treq_auto),
       .treq_beam       (man_treq_beam),
       .treq_start      (man_treq_start),
       .treq_slot       (man_treq_slot),
@@ -1115,7 +1155,7 @@ module lsbf_top #(
       .clk            (clk),
       .rst_n          (rst_n),
       .ctl_rst        (ctl_rst),
-      .ts_now         (ts_now),
+      .ts_now         (now_geo),
       .s_nav_tvalid   (s_nav_tvalid),
       .s_nav_tready   (s_nav_tready),
       .s_nav_tdata    (s_nav_tdata),
@@ -1209,7 +1249,8 @@ module lsbf_top #(
       .cfg_margin         (cfg_margin),
       .cfg_frame_len      (cfg_frame_len),
       .cfg_train_offset   (cfg_train_offset),
-      .ts_now             (ts_now),
+      .now_ho             (now_ho),
+      .epoch_ho           (epoch_ho),
       .load_pending       (load_pending),
       .load_done          (load_done),
       .frame_boundary     (frame_boundary),
@@ -1232,13 +1273,14 @@ module lsbf_top #(
       .req_beam           (req_beam[`LSBF_SRC_HO*2+:2]),
       .req_imm            (req_imm[`LSBF_SRC_HO]),
       .req_ts             (req_ts[`LSBF_SRC_HO*`LSBF_TS_W+:`LSBF_TS_W]),
+      .req_epoch          (ho_req_epoch),
       .req_arg0           (req_arg0[`LSBF_SRC_HO*`LSBF_DATA_W+:`LSBF_DATA_W]),
       .req_arg1           (req_arg1[`LSBF_SRC_HO*`LSBF_DATA_W+:`LSBF_DATA_W]),
       .rsp_valid          (rsp_valid),
       .rsp_src            (rsp_src),
       .rsp_refused        (rsp_refused),
       .treq_valid         (ho_treq_valid),
-      .treq_ready         (treq_ready && ctrl_auto),
+      .treq_ready         (treq_ready && treq_auto),
       .treq_beam          (ho_treq_beam),
       .treq_start         (ho_treq_start),
       .treq_slot          (ho_treq_slot),
@@ -1274,7 +1316,8 @@ module lsbf_top #(
       .cfg_acq_thresh (cfg_acq_thresh),
       .cfg_exit_thresh(cfg_exit_thresh),
       .trk_restart    (trk_restart),
-      .ts_now         (ts_now),
+      .ts_now         (now_trk),
+      .epoch_trk      (epoch_trk),
       .load_pending   (load_pending),
       .load_done      (load_done),
       .load_delta     (load_delta),
@@ -1293,6 +1336,7 @@ module lsbf_top #(
       .req_kind       (req_kind[`LSBF_SRC_TRK*`LSBF_KIND_W+:`LSBF_KIND_W]),
       .req_beam       (req_beam[`LSBF_SRC_TRK*2+:2]),
       .req_imm        (req_imm[`LSBF_SRC_TRK]),
+      .req_epoch      (req_epoch[`LSBF_SRC_TRK]),
       .req_ts         (req_ts[`LSBF_SRC_TRK*`LSBF_TS_W+:`LSBF_TS_W]),
       .req_arg0       (req_arg0[`LSBF_SRC_TRK*`LSBF_DATA_W+:`LSBF_DATA_W]),
       .req_arg1       (req_arg1[`LSBF_SRC_TRK*`LSBF_DATA_W+:`LSBF_DATA_W]),

@@ -13,6 +13,7 @@ module lsbf_seq_formal #(
     input logic                    load_arm,
     input logic                    ctl_request,
     input logic [             2:0] req_valid,
+    input logic [             2:0] req_epoch,
     input logic [             5:0] req_kind,
     input logic [             5:0] req_beam,
     input logic [             2:0] req_imm,
@@ -35,6 +36,7 @@ module lsbf_seq_formal #(
 
   logic [`LSBF_TS_W-1:0] ts_now, load_delta, frame_last, frame_next;
   logic load_pending, load_done, frame_boundary;
+  logic epoch_seq;
   logic [2:0] req_ready;
   logic rsp_valid, rsp_refused;
   logic [1:0] rsp_src;
@@ -89,7 +91,8 @@ module lsbf_seq_formal #(
       .cfg_frame_len (cfg_frame_len),
       .cfg_load_value(cfg_load_value),
       .load_arm      (load_arm),
-      .ts_now        (ts_now),
+      .now_seq       (ts_now),
+      .epoch_seq     (epoch_seq),
       .load_pending  (load_pending),
       .load_done     (load_done),
       .load_delta    (load_delta),
@@ -106,9 +109,11 @@ module lsbf_seq_formal #(
       .ctl_rst        (ctl_rst),
       .ctl_rst_start  (ctl_rst_start),
       .ts_now         (ts_now),
+      .epoch_seq      (epoch_seq),
       .load_pending   (load_pending),
       .load_done      (load_done),
       .req_valid      (req_valid),
+      .req_epoch      (req_epoch),
       .req_ready      (req_ready),
       .req_kind       (req_kind),
       .req_beam       (req_beam),

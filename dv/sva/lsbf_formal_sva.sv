@@ -203,7 +203,8 @@ module lsbf_seq_apply_sva #(
     if (rst_n && late_q) begin
       f_late_reported :
       assert (rsp_valid && rsp_refused &&
-              (rsp_reason == `LSBF_REASON_LATE || rsp_reason == `LSBF_REASON_INVALID));
+              (rsp_reason == `LSBF_REASON_LATE || rsp_reason == `LSBF_REASON_INVALID ||
+               rsp_reason == `LSBF_REASON_STALE));
     end
   end
 `else
@@ -214,29 +215,48 @@ module lsbf_seq_apply_sva #(
   a_late_reported :
   assert property (@(posedge clk) disable iff (!rst_n) late_rule |=>
       rsp_valid && rsp_refused &&
-      (rsp_reason == `LSBF_REASON_LATE || rsp_reason == `LSBF_REASON_INVALID));
+      (rsp_reason == `LSBF_REASON_LATE || rsp_reason == `LSBF_REASON_INVALID ||
+               rsp_reason == `LSBF_REASON_STALE));
 
   // Leave the next assertion out of the Verilator benches, because version 5.052 cannot carry
   // a local variable through the repetition
 `ifndef VERILATOR
+  // Keep the last NCO load and map accepted for each target and timestamp
+  // An entry is overridden when another one is the last at its due cycle. The
+  // override is not gathered in a local variable of the repetition, because the
+  // simulator lost an override gathered in the first cycle after the acceptance.
+  logic [ENT_W-1:0] last_entry[logic [TS_W+2:0]];
+
+  function automatic logic [TS_W+2:0] target_key(input logic [ENT_W-1:0] entry);
+    return {entry[OP+2] ? 3'(N_BEAM) : {1'b0, entry[BEAM+:2]}, entry[TS_W-1:0]};
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && accept && (take_entry[OP+1] || take_entry[OP+2])) begin
+      last_entry[target_key(take_entry)] <= take_entry;
+    end
+  end
+
+  function automatic logic overridden(input logic [ENT_W-1:0] entry);
+    return last_entry.exists(target_key(entry)) && last_entry[target_key(entry)] != entry;
+  endfunction
+
   function automatic logic waiting(input logic [ENT_W-1:0] entry);
     return held(entry) && !cancel_all &&
         (load_pending || {1'b0, entry[TS_W-1:0]} > {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD));
   endfunction
 
-  function automatic logic leaving(input logic [ENT_W-1:0] entry, input logic overridden);
-    return (cancel_all && !due(entry)) || (held(entry) && due(entry) && applied(entry, overridden));
+  function automatic logic leaving(input logic [ENT_W-1:0] entry);
+    return (cancel_all && !due(entry)) ||
+        (held(entry) && due(entry) && applied(entry, overridden(entry)));
   endfunction
 
   // Follow every accepted command until it applies or is cancelled
   // verilog_format: off
   property p_applied_on_time;
     logic [ENT_W-1:0] entry;
-    logic overridden;
     @(posedge clk) disable iff (!rst_n)
-    (accept, entry = take_entry, overridden = 1'b0) |=>
-        (waiting(entry), overridden = overridden || overrides(entry)) [* 0:$]
-        ##1 leaving(entry, overridden);
+    (accept, entry = take_entry) |=> waiting(entry) [* 0:$] ##1 leaving(entry);
   endproperty
   // verilog_format: on
 
@@ -249,23 +269,56 @@ endmodule
 
 // The time base's load bookkeeping, which the load jump rests on
 module lsbf_timebase_load_sva (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [`LSBF_TS_W-1:0] now_reg,
-    input logic                  low_full_reg,
-    input logic                  load_pending_reg,
-    input logic                  load_done_reg,
-    input logic [           4:0] load_count_reg,
-    input logic [`LSBF_TS_W-1:0] load_value_reg,
-    input logic [`LSBF_TS_W-1:0] load_base_reg,
-    input logic [           1:0] load_step_reg,
-    input logic [`LSBF_TS_W-1:0] load_target_reg,
-    input logic [`LSBF_TS_W-1:0] load_delta_reg
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [  `LSBF_TS_W-1:0] now_reg,
+    input logic                    low_full_reg,
+    input logic                    load_pending_reg,
+    input logic                    load_done_reg,
+    input logic [             4:0] load_count_reg,
+    input logic [  `LSBF_TS_W-1:0] load_value_reg,
+    input logic [  `LSBF_TS_W-1:0] load_base_reg,
+    input logic [             1:0] load_step_reg,
+    input logic [  `LSBF_TS_W-1:0] load_target_reg,
+    input logic [  `LSBF_TS_W-1:0] load_delta_reg,
+    input logic [7*`LSBF_TS_W-1:0] copy_now,
+    input logic [             6:0] copy_epoch,
+    input logic [             6:0] copy_full
 );
 
   localparam int TS_W = `LSBF_TS_W;
   localparam int HALF_W = TS_W / 2;
   localparam int D_LOAD = `LSBF_D_LOAD;
+  localparam int N_COPY = 7;
+  localparam logic [4*N_COPY-1:0] LEADS = {
+    `LSBF_LEAD_ING,
+    `LSBF_LEAD_GEO,
+    `LSBF_LEAD_MAN,
+    `LSBF_LEAD_REG,
+    `LSBF_LEAD_TRK,
+    `LSBF_LEAD_HO,
+    `LSBF_LEAD_SEQ
+  };
+
+  logic [N_COPY-1:0] copy_ok;
+  logic [N_COPY-1:0] copy_moved;
+  logic [N_COPY-1:0] copy_epoch_base;
+
+  // Tie each copy to the count: early by its lead, on the loaded time base once its jump is past
+  always_comb begin
+    for (int c = 0; c < N_COPY; c++) begin
+      logic [4:0] lead;
+      logic [TS_W-1:0] value;
+      lead = 5'(LEADS[4*c+:4]);
+      copy_moved[c] = load_pending_reg && !load_done_reg && load_count_reg + lead >= 5'(D_LOAD);
+      value = copy_moved[c] ? load_target_reg + TS_W'(load_count_reg + lead - 5'(D_LOAD)) :
+          now_reg + TS_W'(lead);
+      copy_epoch_base[c] = copy_epoch[c] ^ copy_moved[c];
+      copy_ok[c] = copy_now[c*TS_W+:TS_W] == value &&
+          copy_full[c] == (value[HALF_W-1:0] == {HALF_W{1'b1}}) &&
+          copy_epoch_base[c] == copy_epoch_base[0];
+    end
+  end
 
   logic count_ok;
   logic base_ok;
@@ -294,6 +347,7 @@ module lsbf_timebase_load_sva (
       f_load_step : assert (step_ok);
       f_load_sums : assert (sums_ok);
       f_low_full : assert (low_ok);
+      f_copies : assert (copy_ok == '1);
     end
   end
 `else
@@ -314,6 +368,9 @@ module lsbf_timebase_load_sva (
 
   a_low_full :
   assert property (@(posedge clk) disable iff (!rst_n) low_ok);
+
+  a_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_ok == '1);
 `endif
 
 endmodule
@@ -539,9 +596,6 @@ module lsbf_axil_progress_sva (
   logic rd_waiting;
   logic [1:0] reads_ahead_q;
   logic [1:0] writes_ahead_q;
-  logic wr_done_q;
-  logic rd_done_q;
-
   assign wr_waiting = aw_full_reg && w_full_reg && !wr_issued_reg;
   assign rd_waiting = ar_full_reg && !rd_issued_reg;
 
@@ -557,8 +611,6 @@ module lsbf_axil_progress_sva (
     end else if (issue_wr && writes_ahead_q != 2'd3) begin
       writes_ahead_q <= writes_ahead_q + 1'b1;
     end
-    wr_done_q <= rst_n && req_done && req_we_reg;
-    rd_done_q <= rst_n && req_done && !req_we_reg;
   end
 
 `ifdef FORMAL
@@ -579,8 +631,8 @@ module lsbf_axil_progress_sva (
     if (rst_n && !first_q) begin
       f_write_waits_one : assert (reads_ahead_q <= 2'd1);
       f_read_waits_one : assert (writes_ahead_q <= 2'd1);
-      f_b_after_ack : assert (!wr_done_q || s_axil_bvalid);
-      f_r_after_ack : assert (!rd_done_q || s_axil_rvalid);
+      f_b_with_ack : assert (!(req_done && req_we_reg) || s_axil_bvalid);
+      f_r_with_ack : assert (!(req_done && !req_we_reg) || s_axil_rvalid);
     end
   end
 `else
@@ -590,11 +642,11 @@ module lsbf_axil_progress_sva (
   a_read_waits_one :
   assert property (@(posedge clk) disable iff (!rst_n) writes_ahead_q <= 2'd1);
 
-  a_b_after_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) req_done && req_we_reg |=> s_axil_bvalid);
+  a_b_with_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) req_done && req_we_reg |-> s_axil_bvalid);
 
-  a_r_after_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) req_done && !req_we_reg |=> s_axil_rvalid);
+  a_r_with_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) req_done && !req_we_reg |-> s_axil_rvalid);
 `endif
 
 endmodule
@@ -717,7 +769,7 @@ bind lsbf_sequencer lsbf_seq_apply_sva #(
 bind lsbf_timebase lsbf_timebase_load_sva u_load_sva (
     .clk             (clk),
     .rst_n           (rst_n),
-    .now_reg         (now_reg),
+    .now_reg         (ts_now_reg),
     .low_full_reg    (low_full_reg),
     .load_pending_reg(load_pending_reg),
     .load_done_reg   (load_done_reg),
@@ -726,7 +778,10 @@ bind lsbf_timebase lsbf_timebase_load_sva u_load_sva (
     .load_base_reg   (load_base_reg),
     .load_step_reg   (load_step_reg),
     .load_target_reg (load_target_reg),
-    .load_delta_reg  (load_delta_reg)
+    .load_delta_reg  (load_delta_reg),
+    .copy_now        (copy_now),
+    .copy_epoch      (copy_epoch),
+    .copy_full       (copy_full)
 );
 `endif
 

@@ -79,7 +79,11 @@ module lsbf_regs_sva (
     input logic load_done,
     input logic sw_req_valid,
     input logic sw_req_ready,
-    input logic [132:0] sw_req_payload,
+    input logic [133:0] sw_req_payload,
+    input logic sw_req_epoch,
+    input logic epoch_reg,
+    input logic ctrl_auto,
+    input logic treq_auto,
     input logic rsp_valid,
     input logic [1:0] rsp_src,
     input logic coef_rd_en,
@@ -130,25 +134,25 @@ module lsbf_regs_sva (
   a_ctl_end :
   assert property ($fell(ctl_rst) |-> $past(ctl_run) == RST_LEN - 1);
 
-  // Start a soft reset only in the cycle after a write
+  // Start a soft reset only in the acknowledge cycle of a write
   a_rx_start :
-  assert property ($rose(rx_rst) |-> $past(write_done));
+  assert property ($rose(rx_rst) |-> write_done);
   a_tx_start :
-  assert property ($rose(tx_rst) |-> $past(write_done));
+  assert property ($rose(tx_rst) |-> write_done);
   a_ctl_start :
-  assert property ($rose(ctl_rst) |-> $past(write_done) && ctl_rst_start);
+  assert property ($rose(ctl_rst) |-> write_done && ctl_rst_start);
   a_ctl_first :
   assert property (ctl_rst_start |-> ctl_rst && ctl_run == 0);
 
-  // Pulse the counter clear inside a write
+  // Pulse the counter clear in the cycle before a write acknowledges
   a_cnt_clr :
-  assert property (cnt_clr |-> write_done);
+  assert property (cnt_clr |=> write_done);
 
   // Drop the timestamp arm at the load that consumed it
   a_arm_clear :
   assert property (load_arm && load_done |=> !load_arm);
   a_arm_set :
-  assert property ($rose(load_arm) |-> $past(write_done));
+  assert property ($rose(load_arm) |-> write_done);
 
   // Hold the software command until taken, inside its write
   a_push_hold :
@@ -158,6 +162,14 @@ module lsbf_regs_sva (
   a_push_one :
   assert property (sw_req_valid && sw_req_ready |=>
       !sw_req_valid && (rsp_valid && rsp_src == `LSBF_SRC_SW));
+
+  // Stamp a push with the epoch of the cycle it is first presented in
+  a_push_epoch :
+  assert property ($rose(sw_req_valid) |-> sw_req_epoch == $past(epoch_reg));
+
+  // Keep the training select equal to CTRL.AUTO
+  a_treq_auto :
+  assert property (treq_auto == ctrl_auto);
 
   // Expect coefficient data two cycles after the read strobe
   a_coef_latency :
@@ -195,7 +207,13 @@ bind lsbf_regs lsbf_regs_sva u_regs_sva (
     .load_done     (load_done),
     .sw_req_valid  (sw_req_valid),
     .sw_req_ready  (sw_req_ready),
-    .sw_req_payload({sw_req_kind, sw_req_beam, sw_req_imm, sw_req_ts, sw_req_arg0, sw_req_arg1}),
+    .sw_req_payload({
+      sw_req_epoch, sw_req_kind, sw_req_beam, sw_req_imm, sw_req_ts, sw_req_arg0, sw_req_arg1
+    }),
+    .sw_req_epoch  (sw_req_epoch),
+    .epoch_reg     (epoch_reg),
+    .ctrl_auto     (ctrl_auto),
+    .treq_auto     (treq_auto),
     .rsp_valid     (rsp_valid),
     .rsp_src       (rsp_src),
     .coef_rd_en    (coef_rd_en),
