@@ -505,13 +505,17 @@ Weaknesses
        The benches leave out ``a_applied_on_time``, the concurrent twin of
        the sequencer's proof that a command applies exactly at its
        timestamp, because Verilator 5.052 cannot carry a property's local
-       variable through a repetition. The simulator runs it. In the
-       simulator, an update of a local variable made in the first cycle of
-       the repetition was lost, so the twin fired where a software NCO load
-       and a tracker load of one beam and timestamp were accepted on
-       consecutive cycles, while a procedural copy of the same rule passed.
-       The twin therefore takes the override of an NCO load or map from a
-       table of the last command accepted for each target and timestamp.
+       variable through a repetition. The simulator runs it. Inside a
+       function called from a concurrent assertion, the simulator reads the
+       checker's own signals at their values after the clock edge rather
+       than their sampled values. The twin therefore fired where a software
+       NCO load and a tracker load of one beam and timestamp were accepted
+       on consecutive cycles, while a procedural copy of the same rule
+       passed, and in the cycle before a timestamp load's cancel. The twin
+       now passes those signals to its functions as arguments and takes the
+       override of an NCO load or map from a table of the last command
+       accepted for each target and timestamp. The ports of the checker
+       are read at their sampled values.
    * - CI time
      - The test command (lint, test, elab, coverage, formal and mutants on
        one set of eight job slots) passed in 1,694 s in a clean clone with

@@ -7,7 +7,7 @@ module lsbf_beam_state #(
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
-    input  wire                             ctl_rst_start,
+    input  wire                             ctl_free,
     input  wire                             sw_ctrl_we,
     // Bits of beams from N_BEAM on are reserved and ignored
     /* verilator lint_off UNUSEDSIGNAL */
@@ -128,10 +128,11 @@ module lsbf_beam_state #(
           end
         endcase
 
-        // Free ready and queued shadows on a control reset
-        // A generator result that lands in the same cycle is dropped as well,
-        // because the reset restarts the generator.
-        if (ctl_rst_start && (state_reg != `LSBF_SHADOW_GUARD) && !swap_taken[b]) begin
+        // Free ready and queued shadows when the sequencer cancels for a control reset
+        // A ready mark that lands in the same cycle is dropped as well, because
+        // the reset restarts the generator. A swap applied in this cycle left
+        // the queue before the cancel, so it completes.
+        if (ctl_free && (state_reg != `LSBF_SHADOW_GUARD) && !swap_taken[b]) begin
           state_next = `LSBF_SHADOW_FREE;
         end
       end

@@ -61,13 +61,13 @@
 `define LSBF_D_LOAD 17
 
 // Lead of each copy of now over the timestamp, in cycles (0 to 12)
-`define LSBF_LEAD_SEQ 4'd0
-`define LSBF_LEAD_HO 4'd0
-`define LSBF_LEAD_TRK 4'd0
-`define LSBF_LEAD_REG 4'd0
-`define LSBF_LEAD_MAN 4'd0
-`define LSBF_LEAD_GEO 4'd0
-`define LSBF_LEAD_ING 4'd0
+`define LSBF_LEAD_SEQ 2
+`define LSBF_LEAD_HO 0
+`define LSBF_LEAD_TRK 0
+`define LSBF_LEAD_REG 0
+`define LSBF_LEAD_MAN 0
+`define LSBF_LEAD_GEO 0
+`define LSBF_LEAD_ING 0
 `define LSBF_GUARD_LEN 64
 `define LSBF_QUEUE_DEPTH 16
 `define LSBF_QUEUE_CNT_W 5

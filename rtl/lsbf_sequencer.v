@@ -9,8 +9,10 @@ module lsbf_sequencer #(
     input  wire                             rst_n,
     input  wire                             ctl_rst,
     input  wire                             ctl_rst_start,
-    input  wire [           `LSBF_TS_W-1:0] ts_now,
+    input  wire [           `LSBF_TS_W-1:0] now_seq,
     input  wire                             epoch_seq,
+    input  wire                             frame_sync,
+    input  wire                             load_arm,
     input  wire                             load_pending,
     input  wire                             load_done,
     input  wire [                      2:0] req_valid,
@@ -31,6 +33,7 @@ module lsbf_sequencer #(
     input  wire [`LSBF_SHADOW_W*N_BEAM-1:0] shadow_state,
     output wire [               N_BEAM-1:0] swap_queued,
     output wire [               N_BEAM-1:0] swap_cancel,
+    output wire                             ctl_free,
     output wire [               N_BEAM-1:0] apply_swap,
     output wire [               N_BEAM-1:0] apply_nco,
     output wire [  `LSBF_FREQ_W*N_BEAM-1:0] apply_freq,
@@ -60,6 +63,8 @@ module lsbf_sequencer #(
   localparam CNT_W = `LSBF_QUEUE_CNT_W;
   localparam APPLY_LEAD = `LSBF_APPLY_LEAD;
   localparam D_MIN = `LSBF_D_MIN;
+  localparam integer LEAD = `LSBF_LEAD_SEQ;
+  localparam HALF = TS_W / 2;
   localparam N_SRC = 3;
   localparam SRC_W = 2;
   localparam BEAM_W = 2;
@@ -94,6 +99,7 @@ module lsbf_sequencer #(
   wire                      take_blocked;
   wire                      take;
   wire    [         TS_W:0] now_dmin;
+  wire    [       TS_W-1:0] ts_now;
   wire    [      N_SRC-1:0] late_src;
 
   reg     [     KIND_W-1:0] take_kind;
@@ -143,10 +149,49 @@ module lsbf_sequencer #(
   assign req_ready = take_blocked ? {N_SRC{1'b0}} : grant;
   assign take = |req_ready;
 
-  // Compare every source with now + D_MIN before the select
-  // The sum cannot be taken from a register because ts_now jumps in the
-  // load cycle, and a request judged there must see the new time base.
-  assign now_dmin = {1'b0, ts_now} + D_MIN;
+  // Form now, now + D_MIN and the apply time from the copy two cycles ahead
+  // Each sum is added in halves over the two cycles. The copy already holds
+  // the loaded time base, so the sums are right in the load cycle. The
+  // delayed copy of now takes a lead of exactly 2.
+  localparam [HALF:0] DMIN_ADD = D_MIN - LEAD + 2;
+  localparam [HALF:0] APPLY_ADD = APPLY_LEAD - LEAD + 3;
+
+  reg  [TS_W-1:0] now_ahead_reg;
+  reg  [TS_W-1:0] now_judge_reg;
+  reg  [  HALF:0] dmin_low_reg;
+  reg  [HALF-1:0] dmin_high_reg;
+  reg  [  TS_W:0] now_dmin_reg;
+  reg  [  HALF:0] apply_low_reg;
+  reg  [HALF-1:0] apply_high_reg;
+  reg  [TS_W-1:0] now_apply_reg;
+
+  wire [  HALF:0] dmin_high_sum = {1'b0, dmin_high_reg} + {{HALF{1'b0}}, dmin_low_reg[HALF]};
+  wire [HALF-1:0] apply_high_sum = apply_high_reg + {{(HALF - 1) {1'b0}}, apply_low_reg[HALF]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_ahead_reg  <= {{(TS_W - 1) {1'b0}}, 1'b1};
+      now_judge_reg  <= {TS_W{1'b0}};
+      dmin_low_reg   <= D_MIN + 1;
+      dmin_high_reg  <= {HALF{1'b0}};
+      now_dmin_reg   <= D_MIN;
+      apply_low_reg  <= APPLY_LEAD + 2;
+      apply_high_reg <= {HALF{1'b0}};
+      now_apply_reg  <= APPLY_LEAD + 1;
+    end else begin
+      now_ahead_reg  <= now_seq;
+      now_judge_reg  <= now_ahead_reg;
+      dmin_low_reg   <= {1'b0, now_seq[HALF-1:0]} + DMIN_ADD;
+      dmin_high_reg  <= now_seq[TS_W-1:HALF];
+      now_dmin_reg   <= {dmin_high_sum, dmin_low_reg[HALF-1:0]};
+      apply_low_reg  <= {1'b0, now_seq[HALF-1:0]} + APPLY_ADD;
+      apply_high_reg <= now_seq[TS_W-1:HALF];
+      now_apply_reg  <= {apply_high_sum, apply_low_reg[HALF-1:0]};
+    end
+  end
+
+  assign ts_now   = now_judge_reg;
+  assign now_dmin = now_dmin_reg;
 
   generate
     for (s = 0; s < N_SRC; s = s + 1) begin : g_late
@@ -302,10 +347,12 @@ module lsbf_sequencer #(
   reg                    ins_valid_reg;
   reg  [      ENT_W-1:0] ins_entry_reg;
   reg  [      CNT_W-1:0] count_reg;
-  reg  [       TS_W-1:0] now_apply_reg;
+  reg  [      CNT_W-1:0] applying_reg;
+  reg                    ctl_start_reg;
 
   wire [      ENT_W-1:0] take_entry;
   wire [       TS_W-1:0] ins_ts;
+  wire                   load_next;
   wire                   apply_open;
   wire                   cancel_all;
 
@@ -327,11 +374,12 @@ module lsbf_sequencer #(
   assign take_entry = {take_arg1, take_arg0, take_beam, take_op, take_ts};
   assign ins_ts = ins_entry_reg[ENT_TS+:TS_W];
 
-  // Hold the head while a load is pending
-  // A control reset still lets the entries due in its first cycle apply and
-  // cancels the rest.
-  assign apply_open = !load_pending;
-  assign cancel_all = load_done || ctl_rst_start;
+  // Decide the applies of the next cycle, held while a load will be pending
+  // The control reset is registered here once more, so the entries due in its
+  // first two cycles apply and the rest are cancelled in its second cycle.
+  assign load_next = (frame_sync && load_arm && !load_pending) || (load_pending && !load_done);
+  assign cancel_all = load_done || ctl_start_reg;
+  assign apply_open = !load_next && !cancel_all;
 
   // Mark entries due in this cycle and entries ahead of the new one
   always @(*) begin
@@ -399,11 +447,13 @@ module lsbf_sequencer #(
   end
 
   // Count accepted entries, the one in the insert register included
+  // An entry counts until the cycle of its apply, one cycle after it has left
+  // the queue, so the count reads as it did with the apply decided in its own cycle.
   always @(*) begin
     if (cancel_all) begin
       count_next = {{(CNT_W - 1) {1'b0}}, accept};
     end else begin
-      count_next = count_reg - leave_count + {{(CNT_W - 1) {1'b0}}, accept};
+      count_next = count_reg - applying_reg + {{(CNT_W - 1) {1'b0}}, accept};
     end
   end
 
@@ -415,12 +465,14 @@ module lsbf_sequencer #(
       queue_valid_reg <= {DEPTH{1'b0}};
       ins_valid_reg   <= 1'b0;
       count_reg       <= {CNT_W{1'b0}};
-      now_apply_reg   <= APPLY_LEAD;
+      applying_reg    <= {CNT_W{1'b0}};
+      ctl_start_reg   <= 1'b0;
     end else begin
       queue_valid_reg <= cancel_all ? {DEPTH{1'b0}} : queue_valid_next;
       ins_valid_reg   <= accept;
       count_reg       <= count_next;
-      now_apply_reg   <= ts_now + (APPLY_LEAD + 1);
+      applying_reg    <= leave_count;
+      ctl_start_reg   <= ctl_rst_start;
     end
   end
 
@@ -444,6 +496,13 @@ module lsbf_sequencer #(
   wire [CNT_W-1:0] cancel_count;
   reg ev_cancel_reg;
   reg [CNT_W-1:0] cancel_num_reg;
+  reg [N_BEAM-1:0] apply_swap_reg;
+  reg [N_BEAM-1:0] apply_nco_reg;
+  reg [FREQ_W*N_BEAM-1:0] apply_freq_reg;
+  reg [RATE_W*N_BEAM-1:0] apply_rate_reg;
+  reg apply_map_reg;
+  reg [MAP_W-1:0] apply_map_word_reg;
+  reg ctl_free_reg;
 
   reg [DEPTH*N_BEAM-1:0] nco_hit;
   reg [DEPTH*N_BEAM-1:0] nco_later;
@@ -495,6 +554,27 @@ module lsbf_sequencer #(
     end
   end
 
+  // Send the applies and the control reset's free from registers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      apply_swap_reg <= {N_BEAM{1'b0}};
+      apply_nco_reg  <= {N_BEAM{1'b0}};
+      apply_map_reg  <= 1'b0;
+      ctl_free_reg   <= 1'b0;
+    end else begin
+      apply_swap_reg <= apply_swap_comb;
+      apply_nco_reg  <= apply_nco_comb;
+      apply_map_reg  <= apply_map_comb;
+      ctl_free_reg   <= ctl_start_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    apply_freq_reg     <= apply_freq_comb;
+    apply_rate_reg     <= apply_rate_comb;
+    apply_map_word_reg <= apply_map_word_comb;
+  end
+
   // Collect the swaps a timestamp load returns to ready
   always @(*) begin
     queued_swaps = {N_BEAM{1'b0}};
@@ -523,15 +603,16 @@ module lsbf_sequencer #(
     end
   end
 
-  assign apply_swap      = apply_swap_comb;
-  assign apply_nco       = apply_nco_comb;
-  assign apply_freq      = apply_freq_comb;
-  assign apply_rate      = apply_rate_comb;
-  assign apply_map       = apply_map_comb;
-  assign apply_map_word  = apply_map_word_comb;
+  assign apply_swap      = apply_swap_reg;
+  assign apply_nco       = apply_nco_reg;
+  assign apply_freq      = apply_freq_reg;
+  assign apply_rate      = apply_rate_reg;
+  assign apply_map       = apply_map_reg;
+  assign apply_map_word  = apply_map_word_reg;
   assign swap_cancel     = load_done ? queued_swaps : {N_BEAM{1'b0}};
+  assign ctl_free        = ctl_free_reg;
   assign queue_count     = count_reg;
-  assign cancel_count    = count_reg - leave_count;
+  assign cancel_count    = count_reg - applying_reg;
   assign ev_cancel       = ev_cancel_reg;
   assign cancel_num      = cancel_num_reg;
 

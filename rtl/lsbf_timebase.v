@@ -258,21 +258,27 @@ module lsbf_timebase (
     end
   end
 
+  // Look up the lead of each copy
+  function [LOAD_CNT_W-1:0] copy_lead;
+    input integer copy;
+    begin
+      case (copy)
+        COPY_SEQ: copy_lead = `LSBF_LEAD_SEQ;
+        COPY_HO:  copy_lead = `LSBF_LEAD_HO;
+        COPY_TRK: copy_lead = `LSBF_LEAD_TRK;
+        COPY_REG: copy_lead = `LSBF_LEAD_REG;
+        COPY_MAN: copy_lead = `LSBF_LEAD_MAN;
+        COPY_GEO: copy_lead = `LSBF_LEAD_GEO;
+        default:  copy_lead = `LSBF_LEAD_ING;
+      endcase
+    end
+  endfunction
+
+
   // Send each consumer its own copy of now, early by its lead
   // A copy jumps to the loaded value as many cycles before the load cycle
   // as its lead, and its epoch toggles with the jump. The target is complete
   // from the third cycle of a load, which bounds the lead.
-  localparam LEAD_W = 4;
-  localparam [N_COPY*LEAD_W-1:0] COPY_LEADS = {
-    `LSBF_LEAD_ING,
-    `LSBF_LEAD_GEO,
-    `LSBF_LEAD_MAN,
-    `LSBF_LEAD_REG,
-    `LSBF_LEAD_TRK,
-    `LSBF_LEAD_HO,
-    `LSBF_LEAD_SEQ
-  };
-
   wire [N_COPY*TS_W-1:0] copy_now;
   wire [     N_COPY-1:0] copy_epoch;
   // Read only by the proof of the copies
@@ -283,8 +289,9 @@ module lsbf_timebase (
   genvar c;
   generate
     for (c = 0; c < N_COPY; c = c + 1) begin : g_copy
-      localparam [LEAD_W-1:0] LEAD = COPY_LEADS[c*LEAD_W+:LEAD_W];
-      localparam [LOAD_CNT_W-1:0] JUMP_COUNT = D_LOAD - 1 - LEAD;
+      localparam [LOAD_CNT_W-1:0] LEAD = copy_lead(c);
+      localparam [LOAD_CNT_W-1:0] JUMP_COUNT = LOAD_JUMP_COUNT - LEAD;
+      localparam [TS_W-1:0] RESET_NOW = {{(TS_W - LOAD_CNT_W) {1'b0}}, LEAD};
 
       reg  [  TS_W-1:0] copy_reg;
       reg  [  TS_W-1:0] copy_next;
@@ -310,7 +317,7 @@ module lsbf_timebase (
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          copy_reg       <= {{(TS_W - LEAD_W) {1'b0}}, LEAD};
+          copy_reg       <= RESET_NOW;
           copy_full_reg  <= 1'b0;
           copy_epoch_reg <= 1'b0;
         end else begin

@@ -199,6 +199,7 @@ module lsbf_top #(
   wire [`LSBF_TS_W-1:0] rsp_ts;
   wire [N_BEAM-1:0] swap_queued;
   wire [N_BEAM-1:0] swap_cancel;
+  wire ctl_free;
   wire [N_BEAM-1:0] apply_swap;
   wire [N_BEAM-1:0] apply_nco;
   wire [`LSBF_FREQ_W*N_BEAM-1:0] apply_freq;
@@ -692,8 +693,10 @@ module lsbf_top #(
       .rst_n          (rst_n),
       .ctl_rst        (ctl_rst),
       .ctl_rst_start  (ctl_rst_start),
-      .ts_now         (now_seq),
+      .now_seq        (now_seq),
       .epoch_seq      (epoch_seq),
+      .frame_sync     (frame_sync),
+      .load_arm       (load_arm),
       .load_pending   (load_pending),
       .load_done      (load_done),
       .req_valid      (req_valid),
@@ -714,6 +717,7 @@ module lsbf_top #(
       .shadow_state   (shadow_state),
       .swap_queued    (swap_queued),
       .swap_cancel    (swap_cancel),
+      .ctl_free       (ctl_free),
       .apply_swap     (apply_swap),
       .apply_nco      (apply_nco),
       .apply_freq     (apply_freq),
@@ -736,7 +740,7 @@ module lsbf_top #(
   ) u_beam_state (
       .clk           (clk),
       .rst_n         (rst_n),
-      .ctl_rst_start (ctl_rst_start),
+      .ctl_free      (ctl_free),
       .sw_ctrl_we    (sw_ctrl_we),
       .sw_ready      (sw_ready),
       .sw_discard    (sw_discard),

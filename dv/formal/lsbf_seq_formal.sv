@@ -37,6 +37,8 @@ module lsbf_seq_formal #(
   logic [`LSBF_TS_W-1:0] ts_now, load_delta, frame_last, frame_next;
   logic load_pending, load_done, frame_boundary;
   logic epoch_seq;
+  logic [`LSBF_TS_W-1:0] now_seq;
+  logic ctl_free;
   logic [2:0] req_ready;
   logic rsp_valid, rsp_refused;
   logic [1:0] rsp_src;
@@ -91,8 +93,9 @@ module lsbf_seq_formal #(
       .cfg_frame_len (cfg_frame_len),
       .cfg_load_value(cfg_load_value),
       .load_arm      (load_arm),
-      .now_seq       (ts_now),
+      .now_seq       (now_seq),
       .epoch_seq     (epoch_seq),
+      .now_reg       (ts_now),
       .load_pending  (load_pending),
       .load_done     (load_done),
       .load_delta    (load_delta),
@@ -108,8 +111,10 @@ module lsbf_seq_formal #(
       .rst_n          (rst_n),
       .ctl_rst        (ctl_rst),
       .ctl_rst_start  (ctl_rst_start),
-      .ts_now         (ts_now),
+      .now_seq        (now_seq),
       .epoch_seq      (epoch_seq),
+      .frame_sync     (frame_sync),
+      .load_arm       (load_arm),
       .load_pending   (load_pending),
       .load_done      (load_done),
       .req_valid      (req_valid),
@@ -130,6 +135,7 @@ module lsbf_seq_formal #(
       .shadow_state   (shadow_state),
       .swap_queued    (swap_queued),
       .swap_cancel    (swap_cancel),
+      .ctl_free       (ctl_free),
       .apply_swap     (apply_swap),
       .apply_nco      (apply_nco),
       .apply_freq     (apply_freq),
@@ -152,7 +158,7 @@ module lsbf_seq_formal #(
   ) u_beam_state (
       .clk           (clk),
       .rst_n         (rst_n),
-      .ctl_rst_start (ctl_rst_start),
+      .ctl_free      (ctl_free),
       .sw_ctrl_we    (sw_ctrl_we),
       .sw_ready      (sw_ready),
       .sw_discard    (sw_discard),

@@ -53,6 +53,8 @@ module lsbf_shadow_formal #(
   logic [4:0] ctl_left_q;
   logic ctl_rst;
   logic ctl_rst_start;
+  logic ctl_seen_q;
+  logic ctl_free_q;
 
   logic [N_BEAM-1:0] master_sel;
   logic [`LSBF_SHADOW_W*N_BEAM-1:0] shadow_state;
@@ -98,6 +100,17 @@ module lsbf_shadow_formal #(
     end
   end
 
+  // Free the shadows two cycles after the reset starts, as the sequencer does
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctl_seen_q <= 1'b0;
+      ctl_free_q <= 1'b0;
+    end else begin
+      ctl_seen_q <= ctl_rst_start;
+      ctl_free_q <= ctl_seen_q;
+    end
+  end
+
   // Hold a shadow for the generator from the start of a run to its ready mark, as the top does
   assign gen_hold = gen_busy | gen_claim;
 
@@ -106,7 +119,7 @@ module lsbf_shadow_formal #(
   ) u_beam_state (
       .clk           (clk),
       .rst_n         (rst_n),
-      .ctl_rst_start (ctl_rst_start),
+      .ctl_free      (ctl_free_q),
       .sw_ctrl_we    (sw_ctrl_we),
       .sw_ready      (sw_ready),
       .sw_discard    (sw_discard),

@@ -12,7 +12,7 @@ module lsbf_beam_state_sva #(
 ) (
     input logic                             clk,
     input logic                             rst_n,
-    input logic                             ctl_rst_start,
+    input logic                             ctl_free,
     input logic                             sw_ctrl_we,
     input logic [                      3:0] sw_ready,
     input logic [                      3:0] sw_discard,
@@ -94,7 +94,7 @@ module lsbf_beam_state_sva #(
     for (genvar b = 0; b < N_BEAM; b++) begin : g_beam
       assign state[b] = shadow_state[b*SHADOW_W+:SHADOW_W];
       assign to_ready[b] = gen_ready[b] || (sw_ctrl_we && sw_ready[b] && !gen_hold[b]);
-      assign to_free[b] = ho_discard[b] || (sw_ctrl_we && sw_discard[b]) || ctl_rst_start;
+      assign to_free[b] = ho_discard[b] || (sw_ctrl_we && sw_discard[b]) || ctl_free;
       assign swapped[b] = (state[b] == QUEUED) && apply_swap[b];
       assign ctrl_bad[b] = (sw_ready[b] && (state[b] != FREE || gen_hold[b])) ||
           (sw_discard[b] && (state[b] != READY || swap_queued[b]));
@@ -119,7 +119,7 @@ module lsbf_beam_state_sva #(
       // Tie each transition to its cause
       a_free_to_ready :
       assert property (@(posedge clk) disable iff (!rst_n)
-          state[b] == FREE && !ctl_rst_start |=> (state[b] == READY) == $past(
+          state[b] == FREE && !ctl_free |=> (state[b] == READY) == $past(
           to_ready[b]
       ));
 
@@ -143,14 +143,14 @@ module lsbf_beam_state_sva #(
 
       a_queued_to_ready :
       assert property (@(posedge clk) disable iff (!rst_n)
-          state[b] == QUEUED && !apply_swap[b] && !ctl_rst_start |=> (state[b] == READY) == $past(
+          state[b] == QUEUED && !apply_swap[b] && !ctl_free |=> (state[b] == READY) == $past(
           swap_cancel[b]
       ));
 
       a_queued_to_free :
       assert property (@(posedge clk) disable iff (!rst_n)
           state[b] == QUEUED && !apply_swap[b] |=> (state[b] == FREE) == $past(
-          ctl_rst_start
+          ctl_free
       ));
 
       a_guard_length :
@@ -226,11 +226,11 @@ module lsbf_beam_state_sva #(
         state_q    <= state;
         master_q   <= master_sel[b];
         to_ready_q <= gen_ready[b] || (sw_ctrl_we && sw_ready[b] && !gen_hold[b]);
-        to_free_q  <= ho_discard[b] || (sw_ctrl_we && sw_discard[b]) || ctl_rst_start;
+        to_free_q  <= ho_discard[b] || (sw_ctrl_we && sw_discard[b]) || ctl_free;
         queued_q   <= swap_queued[b];
         apply_q    <= apply_swap[b];
         cancel_q   <= swap_cancel[b];
-        ctl_q      <= ctl_rst_start;
+        ctl_q      <= ctl_free;
         if (!rst_n || state != GUARD) begin
           guard_run_q <= '0;
         end else begin
@@ -268,7 +268,7 @@ bind lsbf_beam_state lsbf_beam_state_sva #(
 ) u_sva (
     .clk           (clk),
     .rst_n         (rst_n),
-    .ctl_rst_start (ctl_rst_start),
+    .ctl_free      (ctl_free),
     .sw_ctrl_we    (sw_ctrl_we),
     .sw_ready      (sw_ready),
     .sw_discard    (sw_discard),

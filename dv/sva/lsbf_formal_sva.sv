@@ -13,6 +13,8 @@ module lsbf_seq_apply_sva #(
     input logic                               rst_n,
     input logic                               ctl_rst_start,
     input logic [             `LSBF_TS_W-1:0] ts_now,
+    input logic                               frame_sync,
+    input logic                               load_arm,
     input logic                               load_pending,
     input logic                               load_done,
     input logic [                        2:0] req_ready,
@@ -53,6 +55,8 @@ module lsbf_seq_apply_sva #(
   localparam int ARG0 = TS_W + 5;
   localparam int ARG1 = ARG0 + ARG_W;
 
+  logic ctl_seen_q;
+  logic load_next;
   logic cancel_all;
   logic take;
   logic take_imm;
@@ -60,7 +64,14 @@ module lsbf_seq_apply_sva #(
   logic [ENT_W-1:0] take_entry;
   logic late_rule;
 
-  assign cancel_all = load_done || ctl_rst_start;
+  // Cancel in the second cycle of a control reset, and hold the applies of a cycle in which a
+  // timestamp load will be pending
+  always_ff @(posedge clk) begin
+    ctl_seen_q <= rst_n && ctl_rst_start;
+  end
+
+  assign cancel_all = load_done || ctl_seen_q;
+  assign load_next  = (frame_sync && load_arm && !load_pending) || (load_pending && !load_done);
 
   // Form the taken command from the granted source's request, as the entry stores it
   always_comb begin
@@ -99,8 +110,11 @@ module lsbf_seq_apply_sva #(
     return found;
   endfunction
 
-  function automatic logic due(input logic [ENT_W-1:0] entry);
-    return !load_pending && entry[TS_W-1:0] == ts_now + TS_W'(APPLY_LEAD);
+  // Whether an entry leaves the queue in this cycle, to apply in the next one at now = T - A
+  // The checker's own signals are passed as arguments, because the simulator read them at
+  // their values after the clock edge inside a function called from a concurrent assertion.
+  function automatic logic due(input logic [ENT_W-1:0] entry, input logic hold, input logic cancel);
+    return !hold && !cancel && entry[TS_W-1:0] == ts_now + TS_W'(APPLY_LEAD + 1);
   endfunction
 
   // Whether the apply outputs of this cycle carry an entry, and its values when no later
@@ -145,8 +159,11 @@ module lsbf_seq_apply_sva #(
   logic late_q;
   logic [ENT_W-1:0] watched_q;
   logic watched_due;
+  logic check_q;
+  logic check_overridden_q;
+  logic [ENT_W-1:0] check_q_entry;
 
-  assign watched_due = armed_q && due(watched_q);
+  assign watched_due = armed_q && due(watched_q, load_next, cancel_all);
 
   // Whether another entry of the same target follows the last copy of the watched one
   function automatic logic followed(input logic [ENT_W-1:0] entry);
@@ -176,8 +193,12 @@ module lsbf_seq_apply_sva #(
     if (!rst_n) begin
       armed_q <= 1'b0;
       late_q  <= 1'b0;
+      check_q <= 1'b0;
     end else begin
       late_q <= late_rule;
+      check_q <= watched_due;
+      check_q_entry <= watched_q;
+      check_overridden_q <= overridden_q;
       if (armed_q && (watched_due || cancel_all)) begin
         armed_q <= 1'b0;
       end else if (!armed_q && accept && watch) begin
@@ -196,8 +217,8 @@ module lsbf_seq_apply_sva #(
       f_held : assert (!armed_q || held(watched_q));
       f_not_passed :
       assert (!armed_q || load_pending ||
-              {1'b0, watched_q[TS_W-1:0]} >= {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD));
-      f_applied_on_time : assert (!watched_due || applied(watched_q, overridden_q));
+              {1'b0, watched_q[TS_W-1:0]} >= {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD + 1));
+      f_applied_on_time : assert (!check_q || applied(check_q_entry, check_overridden_q));
       f_stable_order : assert (!armed_q || overridden_q || !followed(watched_q));
     end
     if (rst_n && late_q) begin
@@ -241,14 +262,10 @@ module lsbf_seq_apply_sva #(
     return last_entry.exists(target_key(entry)) && last_entry[target_key(entry)] != entry;
   endfunction
 
-  function automatic logic waiting(input logic [ENT_W-1:0] entry);
-    return held(entry) && !cancel_all &&
-        (load_pending || {1'b0, entry[TS_W-1:0]} > {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD));
-  endfunction
-
-  function automatic logic leaving(input logic [ENT_W-1:0] entry);
-    return (cancel_all && !due(entry)) ||
-        (held(entry) && due(entry) && applied(entry, overridden(entry)));
+  function automatic logic waiting(input logic [ENT_W-1:0] entry, input logic hold,
+                                   input logic cancel);
+    return held(entry) && !cancel &&
+        (hold || {1'b0, entry[TS_W-1:0]} > {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD + 1));
   endfunction
 
   // Follow every accepted command until it applies or is cancelled
@@ -256,12 +273,28 @@ module lsbf_seq_apply_sva #(
   property p_applied_on_time;
     logic [ENT_W-1:0] entry;
     @(posedge clk) disable iff (!rst_n)
-    (accept, entry = take_entry) |=> waiting(entry) [* 0:$] ##1 leaving(entry);
+    (accept, entry = take_entry) |=> waiting(entry, load_next, cancel_all) [* 0:$] ##1
+        (cancel_all || (held(entry) && due(entry, load_next, cancel_all)));
+  endproperty
+
+  // Apply every entry that leaves the queue in the next cycle
+  property p_leaving_applied(int slot);
+    logic [ENT_W-1:0] entry;
+    @(posedge clk) disable iff (!rst_n)
+    (queue_valid_reg[slot] && due(queue_entry_reg[slot*ENT_W+:ENT_W], load_next, cancel_all),
+     entry = queue_entry_reg[slot*ENT_W+:ENT_W]) |=> applied(entry, overridden(entry));
   endproperty
   // verilog_format: on
 
   a_applied_on_time :
   assert property (p_applied_on_time);
+
+  generate
+    for (genvar slot = 0; slot < DEPTH; slot++) begin : g_leaving
+      a_leaving_applied :
+      assert property (p_leaving_applied(slot));
+    end
+  endgenerate
 `endif
 `endif
 
@@ -290,14 +323,14 @@ module lsbf_timebase_load_sva (
   localparam int HALF_W = TS_W / 2;
   localparam int D_LOAD = `LSBF_D_LOAD;
   localparam int N_COPY = 7;
-  localparam logic [4*N_COPY-1:0] LEADS = {
-    `LSBF_LEAD_ING,
-    `LSBF_LEAD_GEO,
-    `LSBF_LEAD_MAN,
-    `LSBF_LEAD_REG,
-    `LSBF_LEAD_TRK,
-    `LSBF_LEAD_HO,
-    `LSBF_LEAD_SEQ
+  localparam int LEADS[N_COPY] = '{
+      `LSBF_LEAD_SEQ,
+      `LSBF_LEAD_HO,
+      `LSBF_LEAD_TRK,
+      `LSBF_LEAD_REG,
+      `LSBF_LEAD_MAN,
+      `LSBF_LEAD_GEO,
+      `LSBF_LEAD_ING
   };
 
   logic [N_COPY-1:0] copy_ok;
@@ -309,7 +342,7 @@ module lsbf_timebase_load_sva (
     for (int c = 0; c < N_COPY; c++) begin
       logic [4:0] lead;
       logic [TS_W-1:0] value;
-      lead = 5'(LEADS[4*c+:4]);
+      lead = 5'(LEADS[c]);
       copy_moved[c] = load_pending_reg && !load_done_reg && load_count_reg + lead >= 5'(D_LOAD);
       value = copy_moved[c] ? load_target_reg + TS_W'(load_count_reg + lead - 5'(D_LOAD)) :
           now_reg + TS_W'(lead);
@@ -746,6 +779,8 @@ bind lsbf_sequencer lsbf_seq_apply_sva #(
     .rst_n          (rst_n),
     .ctl_rst_start  (ctl_rst_start),
     .ts_now         (ts_now),
+    .frame_sync     (frame_sync),
+    .load_arm       (load_arm),
     .load_pending   (load_pending),
     .load_done      (load_done),
     .req_ready      (req_ready),

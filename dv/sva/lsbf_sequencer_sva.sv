@@ -17,6 +17,8 @@ module lsbf_sequencer_sva #(
     input logic                               ctl_rst_start,
     input logic [             `LSBF_TS_W-1:0] ts_now,
     input logic                               epoch_seq,
+    input logic                               frame_sync,
+    input logic                               load_arm,
     input logic                               load_pending,
     input logic                               load_done,
     input logic [                        2:0] req_valid,
@@ -29,6 +31,7 @@ module lsbf_sequencer_sva #(
     input logic [  `LSBF_SHADOW_W*N_BEAM-1:0] shadow_state,
     input logic [                 N_BEAM-1:0] swap_queued,
     input logic [                 N_BEAM-1:0] swap_cancel,
+    input logic                               ctl_free,
     input logic [                 N_BEAM-1:0] apply_swap,
     input logic [                 N_BEAM-1:0] apply_nco,
     input logic                               apply_map,
@@ -56,10 +59,20 @@ module lsbf_sequencer_sva #(
   logic any_apply;
   logic stale_take;
   logic queue_cancel;
+  logic ctl_seen_q;
+  logic load_next;
+  logic [CNT_W-1:0] applying_q;
 
-  // Find a take from an old epoch and a cancel of the queue
+  // Find a take from an old epoch, a cancel of the queue in the second cycle of a control reset,
+  // and a cycle followed by a pending timestamp load
+  always_ff @(posedge clk) begin
+    ctl_seen_q <= rst_n && ctl_rst_start;
+    applying_q <= rst_n ? due_count : '0;
+  end
+
   assign stale_take   = (req_ready & (req_epoch ^ {3{epoch_seq}})) != '0;
-  assign queue_cancel = ctl_rst_start || load_done;
+  assign queue_cancel = ctl_seen_q || load_done;
+  assign load_next    = (frame_sync && load_arm && !load_pending) || (load_pending && !load_done);
 
   // Unpack the queue
   always_comb begin
@@ -68,8 +81,8 @@ module lsbf_sequencer_sva #(
     for (int i = 0; i < DEPTH; i++) begin
       slot_ts[i] = queue_entry_reg[i*ENT_W+:TS_W];
       valid_count = valid_count + CNT_W'(queue_valid_reg[i]);
-      due_count   = due_count + CNT_W'(queue_valid_reg[i] && !load_pending &&
-                                      slot_ts[i] == ts_now + TS_W'(APPLY_LEAD));
+      due_count   = due_count + CNT_W'(queue_valid_reg[i] && !load_next && !queue_cancel &&
+                                      slot_ts[i] == ts_now + TS_W'(APPLY_LEAD + 1));
     end
   end
 
@@ -119,24 +132,30 @@ module lsbf_sequencer_sva #(
 
   a_count_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      queue_count == valid_count + CNT_W'(ins_valid_reg));
+      queue_count == valid_count + CNT_W'(ins_valid_reg) + applying_q);
 
   a_empty_in_ctl_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_rst && !ctl_rst_start |-> queue_count == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_rst && !ctl_rst_start && !ctl_seen_q |-> queue_count == '0);
+
+  // Free the shadows in the cycle after the cancel, beside the applies decided before it
+  a_ctl_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_free == $past(
+      queue_cancel && !load_done
+  ));
 
   a_cancel_empties :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ctl_rst_start || load_done |=> queue_valid_reg == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_cancel |=> queue_valid_reg == '0);
 
   // A cancel is reported in the cycle after it, as the refusals
   a_cancel_number :
   assert property (@(posedge clk) disable iff (!rst_n) ev_cancel |-> cancel_num == $past(
-      (queue_cancel ? queue_count - due_count : CNT_W'(0)) + CNT_W'(stale_take)
+      (queue_cancel ? valid_count + CNT_W'(ins_valid_reg) : CNT_W'(0)) + CNT_W'(stale_take)
   ));
 
   a_cancel_event :
   assert property (@(posedge clk) disable iff (!rst_n)
-      queue_cancel && queue_count != due_count |=> ev_cancel);
+      queue_cancel && valid_count + CNT_W'(ins_valid_reg) != '0 |=> ev_cancel);
 
   a_cancel_only_after :
   assert property (@(posedge clk) disable iff (!rst_n) ev_cancel |-> $past(
@@ -159,7 +178,8 @@ module lsbf_sequencer_sva #(
   // Holds while the time base stays clear of the 64-bit wrap
   a_head_not_late :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !load_pending && queue_valid_reg[0] |-> {1'b0, slot_ts[0]} >= {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD));
+      !load_pending && queue_valid_reg[0] |->
+      {1'b0, slot_ts[0]} >= {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD + 1));
 
   generate
     for (genvar i = 0; i + 1 < DEPTH; i++) begin : g_sorted
@@ -217,11 +237,11 @@ module lsbf_sequencer_sva #(
       f_ready_with_valid : assert ((req_ready & ~req_valid) == '0);
       f_ready_blocked : assert (!blocked || req_ready == '0);
       f_count_limit : assert (queue_count <= CNT_W'(DEPTH));
-      f_count_matches : assert (queue_count == valid_count + CNT_W'(ins_valid_reg));
+      f_count_matches : assert (queue_count == valid_count + CNT_W'(ins_valid_reg) + applying_q);
       f_no_apply_pending : assert (!load_pending || !any_apply);
       f_head_not_late :
       assert (load_pending || !queue_valid_reg[0] ||
-              {1'b0, slot_ts[0]} >= {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD));
+              {1'b0, slot_ts[0]} >= {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD + 1));
     end
     if (rst_n && past_valid_q) begin
       f_rsp_follows : assert (rsp_valid == (req_ready_q != '0));
@@ -262,6 +282,8 @@ bind lsbf_sequencer lsbf_sequencer_sva #(
     .ctl_rst_start  (ctl_rst_start),
     .ts_now         (ts_now),
     .epoch_seq      (epoch_seq),
+    .frame_sync     (frame_sync),
+    .load_arm       (load_arm),
     .load_pending   (load_pending),
     .load_done      (load_done),
     .req_valid      (req_valid),
@@ -274,6 +296,7 @@ bind lsbf_sequencer lsbf_sequencer_sva #(
     .shadow_state   (shadow_state),
     .swap_queued    (swap_queued),
     .swap_cancel    (swap_cancel),
+    .ctl_free       (ctl_free),
     .apply_swap     (apply_swap),
     .apply_nco      (apply_nco),
     .apply_map      (apply_map),
