@@ -408,9 +408,10 @@ order: the last NCO load of a beam and the last map win, and swap masks are
 ORed. No target blocks another, so a map change and a swap with one
 timestamp switch on the same sample.
 
-A timestamp load (in its load cycle) and a control-plane soft reset each
-cancel every queued entry, add the number cancelled to ``CANCEL_CNT`` and set
-``INT_STAT.CANCEL``.
+A timestamp load (in its load cycle) and a control-plane soft reset (in its
+second cycle) each cancel every queued entry, add the number cancelled to
+``CANCEL_CNT`` and set ``INT_STAT.CANCEL``. The entries that a control-plane
+reset still applies are given under Resets.
 
 Software pushes a command by filling ``CMD_TS_LO``, ``CMD_TS_HI``,
 ``CMD_ARG0``, ``CMD_ARG1`` and ``CMD_CTRL`` and writing 1 to
@@ -456,20 +457,20 @@ active bank and the other is the shadow. Each shadow has a state:
      - Left when
    * - free
      - 0
-     - reset, guard ends, discard, control-plane reset
+     - reset, guard ends, discard, third cycle of a control-plane reset
      - marked ready
    * - ready
      - 1
      - ``SHADOW_CTRL.READY`` while no generator run holds the shadow, the
        generator's ready mark, or a queued swap cancelled by a timestamp
        load
-     - swap queued (to queued), ``SHADOW_CTRL.DISCARD`` or a control-plane
-       reset (to free)
+     - swap queued (to queued), ``SHADOW_CTRL.DISCARD`` or the third cycle
+       of a control-plane reset (to free)
    * - queued
      - 2
      - swap accepted
-     - swap applied (to guard), timestamp load (to ready), control-plane
-       reset (to free)
+     - swap applied (to guard), timestamp load (to ready), third cycle of
+       a control-plane reset (to free)
    * - guard
      - 3
      - swap applied, master select flipped
@@ -518,6 +519,33 @@ Resets
 A soft reset starts when 1 is written to its bit, lasts ``RST_LEN`` cycles
 and reads 1 meanwhile. A write of 1 to a reset that is running is ignored.
 The register block and the time base are reset by ``rst_n`` only.
+
+A control-plane reset whose first cycle is ``c`` acts on the timed
+commands and shadows in these cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Effect
+   * - ``c`` to ``c + RST_LEN - 1``
+     - no command is taken from any source
+   * - ``c`` and ``c + 1``
+     - commands with ``T - A`` in these cycles apply in full, with their
+       bank flip, guard, NCO load and map
+   * - ``c + 1``
+     - every other queued command is cancelled and counted in
+       ``CANCEL_CNT``
+   * - ``c + 2``
+     - every ready and queued shadow goes free, and a ready mark judged in
+       ``c + 1`` or ``c + 2`` is dropped although its write gets ``OKAY``
+
+A swap and a map change with one timestamp therefore either both apply or
+are both cancelled. With a reset in any cycle from ``T - A - 2`` to
+``T - A + 2``, they apply when ``c >= T - A - 1`` and are cancelled when
+``c = T - A - 2``, and the swapped beam's shadow ends free in every case,
+after its guard when the swap applied. A shadow in its guard is not changed
+by the reset.
 
 For a receive reset whose first cycle is ``c``, the sample already in the
 output register still leaves in cycle ``c``, and no ``m_beam`` sample appears
@@ -1088,8 +1116,9 @@ Cycles given as a value of ``now`` assume no timestamp load in between.
    * - 2
      - ``CANCEL``
      - one or more queued commands cancelled by a timestamp load or a
-       control-plane reset
-     - the load cycle, or the first cycle of the control-plane reset
+       control-plane reset, or a command refused as stale
+     - the load cycle, the second cycle of the control-plane reset, or
+       ``J``
    * - 3
      - ``SWAP_REFUSED``
      - a swap refused because a shadow was not ready
@@ -1212,8 +1241,9 @@ the event's ``INT_STAT`` bit would read 1.
      - a command of any source refused as late
      - ``J``
    * - ``CANCEL_CNT``
-     - one or more queued commands cancelled
-     - the load cycle or the first cycle of the control-plane reset
+     - one or more queued commands cancelled, or a command refused as stale
+     - the load cycle, the second cycle of the control-plane reset, or
+       ``J``
    * - ``NAV_STATUS.REJECT_CNT``
      - a navigation record rejected
      - the cycle after the record was taken

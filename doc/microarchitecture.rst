@@ -56,7 +56,8 @@ Units
    * - ``lsbf_top``
      - ports, unit instances, soft reset fan-out
    * - ``lsbf_timebase``
-     - ``now``, frame boundaries, armed timestamp load
+     - ``now``, one registered copy of it with its epoch per consumer, frame
+       boundaries, armed timestamp load
    * - ``lsbf_ingest``
      - DC, gain, rounding, skew line, counters
    * - ``lsbf_coef_bank``
@@ -233,6 +234,9 @@ shared response.
    * - ``req_arg0``, ``req_arg1``
      - 32 per source
      - arguments as in ``CMD_ARG0`` and ``CMD_ARG1``
+   * - ``req_epoch``
+     - 1 per source
+     - epoch of the copy of ``now`` the command was planned with
    * - ``rsp_valid``, ``rsp_src``
      - 1, 2
      - outcome of the request judged in the previous cycle
@@ -268,8 +272,53 @@ Apply and cancel
      - sequencer, beam state
      - queued swap cancelled by a timestamp load, shadow goes ready
    * - ``ctl_rst_start``
-     - regs, sequencer and beam state
+     - regs, sequencer
      - first cycle of a control-plane reset
+   * - ``ctl_free``
+     - sequencer, beam state
+     - ready and queued shadows go free, two cycles after ``ctl_rst_start``
+
+Every apply signal and ``ctl_free`` leaves a register of the sequencer. The
+sequencer decides the applies of cycle ``x`` in cycle ``x - 1``, from the
+entries whose timestamp is ``now + A + 1`` there, and holds them when a
+timestamp load will be pending in cycle ``x``. It registers
+``ctl_rst_start`` once more and cancels the queue in the reset's second cycle,
+so the applies decided before that cycle complete and the beam state frees
+its shadows in the same cycle as the last of them at the latest. The beam
+state is outside the control-plane reset and sees only ``ctl_free``. The
+queue count still includes an entry in its apply cycle, so ``SEQ_STATUS``
+and the full judgement read as they did with a combinational apply.
+
+Copies of now
+-------------
+
+The time base keeps one counter per consumer of ``now``, each running ahead
+of ``now`` by its lead (``LSBF_LEAD_*``). A copy jumps to the loaded value
+as many cycles before the load cycle as its lead, and its epoch bit toggles
+with the jump. The leads are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy
+     - Consumer
+     - Lead
+   * - ``now_seq``
+     - sequencer
+     - 2
+   * - ``now_ho``, ``now_trk``, ``now_reg``, ``now_man``, ``now_geo``,
+       ``now_ing``
+     - handover, tracker, register block, manual timer, geometry, ingest
+     - 0
+
+The sequencer delays its copy by two registers to get ``now`` of the
+judgement cycle, and adds ``D_MIN`` and ``A + 1`` to it in two half-width
+stages, so the lateness compare and the apply compare read registers. A
+command from a source whose ``req_epoch`` differs from ``epoch_seq`` in its
+judgement cycle is refused as stale. The tracker stamps each load with the
+epoch of the cycle whose ``now`` set its timestamp. Software and handover
+commands are stamped with ``epoch_reg`` and ``epoch_ho`` of the judgement
+cycle at the top level until those sources stamp their own.
 
 The beam state judges ``SHADOW_CTRL`` writes itself and returns
 ``sw_ctrl_err`` in the same cycle, so the register block needs no copy of
