@@ -284,7 +284,7 @@ entries whose timestamp is ``now + A + 1`` there, and holds them when a
 timestamp load will be pending in cycle ``x``. It registers
 ``ctl_rst_start`` once more and cancels the queue in the reset's second cycle,
 so the applies decided before that cycle complete and the beam state frees
-its shadows in the same cycle as the last of them at the latest. The beam
+its shadows in the cycle after the last of them. The beam
 state is outside the control-plane reset and sees only ``ctl_free``. The
 queue count still includes an entry in its apply cycle, so ``SEQ_STATUS``
 and the full judgement read as they did with a combinational apply.
@@ -310,6 +310,12 @@ with the jump. The leads are:
        ``now_ing``
      - handover, tracker, register block, manual timer, geometry, ingest
      - 0
+
+The time base keeps one more copy, one cycle ahead, for itself. It compares
+that copy with the next boundary and registers the result, so the periodic
+boundary of a cycle comes from a register. It also sends ``load_soon``, a
+register that is high in the cycle before the load cycle, and the tracker
+registers it into its own mark of the load cycle near the flops it clears.
 
 The sequencer delays its copy by two registers to get ``now`` of the
 judgement cycle, and adds ``D_MIN`` and ``A + 1`` to it in two half-width

@@ -24,6 +24,7 @@ module lsbf_timebase (
     output wire [       `LSBF_TS_W-1:0] now_ing,
     output wire                         load_pending,
     output wire                         load_done,
+    output wire                         load_soon,
     output wire [       `LSBF_TS_W-1:0] load_delta,
     output wire                         frame_boundary,
     output wire [       `LSBF_TS_W-1:0] frame_last,
@@ -36,12 +37,15 @@ module lsbf_timebase (
   localparam LOAD_CNT_W = 5;
 
   localparam [LOAD_CNT_W-1:0] LOAD_JUMP_COUNT = D_LOAD - 1;
+  localparam [LOAD_CNT_W-1:0] LOAD_SOON_COUNT = D_LOAD - 2;
+  localparam [LEN_W-1:0] LEN_ONE = 1;
+  localparam [LEN_W-1:0] LEN_AFTER_LOAD = D_LOAD + 1;
   localparam HALF_W = TS_W / 2;
   localparam QUARTER_W = HALF_W / 2;
   localparam [HALF_W-1:0] HALF_ONES = {HALF_W{1'b1}};
   localparam [HALF_W-1:0] HALF_LAST = {{(HALF_W - 1) {1'b1}}, 1'b0};
 
-  localparam N_COPY = 7;
+  localparam N_COPY = 8;
   localparam COPY_SEQ = 0;
   localparam COPY_HO = 1;
   localparam COPY_TRK = 2;
@@ -49,52 +53,63 @@ module lsbf_timebase (
   localparam COPY_MAN = 4;
   localparam COPY_GEO = 5;
   localparam COPY_ING = 6;
+  localparam COPY_AHEAD = 7;
 
-  reg  [      TS_W-1:0] ts_now_reg;
-  reg  [      TS_W-1:0] now_next;
-  reg                   low_full_reg;
-  reg                   low_full_next;
+  reg  [       TS_W-1:0] ts_now_reg;
+  reg  [       TS_W-1:0] now_next;
+  reg                    low_full_reg;
+  reg                    low_full_next;
 
-  reg                   load_pending_reg;
-  reg                   load_done_reg;
-  reg  [LOAD_CNT_W-1:0] load_count_reg;
-  reg  [      TS_W-1:0] load_value_reg;
-  reg  [      TS_W-1:0] load_base_reg;
-  reg  [           1:0] load_step_reg;
-  reg  [      TS_W-1:0] load_target_reg;
-  reg  [      TS_W-1:0] load_delta_reg;
-  reg                   target_carry_reg;
-  reg                   delta_borrow_reg;
+  reg                    load_pending_reg;
+  reg                    load_done_reg;
+  reg                    load_soon_reg;
+  reg  [ LOAD_CNT_W-1:0] load_count_reg;
+  reg  [       TS_W-1:0] load_value_reg;
+  reg  [       TS_W-1:0] load_base_reg;
+  reg  [            1:0] load_step_reg;
+  reg  [       TS_W-1:0] load_target_reg;
+  reg  [       TS_W-1:0] load_delta_reg;
+  reg                    target_carry_reg;
+  reg                    delta_borrow_reg;
 
-  reg                   frame_boundary_reg;
-  reg  [      TS_W-1:0] frame_last_reg;
-  reg  [      TS_W-1:0] frame_next_reg;
-  reg  [      TS_W-1:0] frame_last_next;
-  reg  [      TS_W-1:0] frame_next_next;
+  reg                    frame_boundary_reg;
+  reg  [       TS_W-1:0] frame_last_reg;
+  reg  [       TS_W-1:0] frame_next_reg;
+  reg  [       TS_W-1:0] frame_last_next;
+  reg  [       TS_W-1:0] frame_next_next;
 
-  wire [      TS_W-1:0] ts_now;
-  wire                  sync_taken;
-  wire                  load_start;
-  wire                  load_jump;
-  wire                  frame_periodic;
-  wire                  boundary;
-  (* keep *)wire [    HALF_W-1:0] now_high_up;
-  (* keep *)wire [    HALF_W-1:0] load_high_up;
-  (* keep *)wire [    HALF_W-1:0] last_high_up;
-  (* keep *)wire [      HALF_W:0] now_low_len;
-  (* keep *)wire [      HALF_W:0] load_low_len;
-  (* keep *)wire [      HALF_W:0] last_low_len;
+  wire [       TS_W-1:0] ts_now;
+  wire [       TS_W-1:0] now_ahead;
+  reg                    match_reg;
+  reg                    match_next;
+  wire [N_COPY*TS_W-1:0] copy_now;
+  wire [     N_COPY-1:0] copy_epoch;
+  // Read only by the proof of the copies
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     N_COPY-1:0] copy_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                   sync_taken;
+  wire                   load_start;
+  wire                   load_jump;
+  wire                   frame_periodic;
+  wire                   boundary;
+  (* keep *)wire [     HALF_W-1:0] now_high_up;
+  (* keep *)wire [     HALF_W-1:0] load_high_up;
+  (* keep *)wire [     HALF_W-1:0] last_high_up;
+  (* keep *)wire [       HALF_W:0] now_low_len;
+  (* keep *)wire [       HALF_W:0] load_low_len;
+  (* keep *)wire [       HALF_W:0] last_low_len;
   // Only the carries of the copies are read
   /* verilator lint_off UNUSEDSIGNAL */
-  (* keep *)wire [      HALF_W:0] now_low_carry;
-  (* keep *)wire [      HALF_W:0] load_low_carry;
-  (* keep *)wire [      HALF_W:0] last_low_carry;
+  (* keep *)wire [       HALF_W:0] now_low_carry;
+  (* keep *)wire [       HALF_W:0] load_low_carry;
+  (* keep *)wire [       HALF_W:0] last_low_carry;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [      HALF_W:0] target_low;
-  wire [      HALF_W:0] delta_low;
-  (* keep *)wire [      TS_W-1:0] next_after_now;
-  (* keep *)wire [      TS_W-1:0] next_after_load;
-  (* keep *)wire [      TS_W-1:0] next_after_last;
+  wire [       HALF_W:0] target_low;
+  wire [       HALF_W:0] delta_low;
+  (* keep *)wire [       TS_W-1:0] next_after_now;
+  (* keep *)wire [       TS_W-1:0] next_after_load;
+  (* keep *)wire [       TS_W-1:0] next_after_last;
 
   // Decode the frame sync and the armed load
   // A sync that arrives while a load is pending is dropped entirely, so it
@@ -134,10 +149,12 @@ module lsbf_timebase (
     if (!rst_n) begin
       load_pending_reg <= 1'b0;
       load_done_reg    <= 1'b0;
+      load_soon_reg    <= 1'b0;
       load_count_reg   <= {LOAD_CNT_W{1'b0}};
     end else begin
       load_pending_reg <= load_start || (load_pending_reg && !load_done_reg);
       load_done_reg    <= load_jump;
+      load_soon_reg    <= load_pending_reg && (load_count_reg == LOAD_SOON_COUNT);
       if (load_start) begin
         load_count_reg <= {{(LOAD_CNT_W - 1) {1'b0}}, 1'b1};
       end else if (load_pending_reg) begin
@@ -194,8 +211,33 @@ module lsbf_timebase (
   // No boundary is marked while a load is pending. The boundary of an armed
   // sync is TS_LOAD, so from the next cycle the frame registers already hold
   // the new time base.
-  assign frame_periodic = !load_pending_reg && (cfg_frame_len != {LEN_W{1'b0}}) &&
-      (ts_now == frame_next_reg);
+  assign frame_periodic = !load_pending_reg && (cfg_frame_len != {LEN_W{1'b0}}) && match_reg;
+
+  // Compare next cycle's time with its next boundary a cycle early
+  // A load, a boundary or the end of a load moves the next boundary in this
+  // cycle. The new one then meets next cycle's time only for a frame of one
+  // cycle after a boundary, or of D_LOAD + 1 cycles after a load.
+  assign now_ahead = copy_now[COPY_AHEAD*TS_W+:TS_W];
+
+  always @(*) begin
+    if (load_start) begin
+      match_next = 1'b0;
+    end else if (boundary) begin
+      match_next = cfg_frame_len == LEN_ONE;
+    end else if (load_done_reg) begin
+      match_next = cfg_frame_len == LEN_AFTER_LOAD;
+    end else begin
+      match_next = now_ahead == frame_next_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      match_reg <= 1'b1;
+    end else begin
+      match_reg <= match_next;
+    end
+  end
   assign boundary = sync_taken || frame_periodic;
 
   // Add the frame length to each base in halves
@@ -269,7 +311,8 @@ module lsbf_timebase (
         COPY_REG: copy_lead = `LSBF_LEAD_REG;
         COPY_MAN: copy_lead = `LSBF_LEAD_MAN;
         COPY_GEO: copy_lead = `LSBF_LEAD_GEO;
-        default:  copy_lead = `LSBF_LEAD_ING;
+        COPY_ING: copy_lead = `LSBF_LEAD_ING;
+        default:  copy_lead = 1;
       endcase
     end
   endfunction
@@ -279,12 +322,6 @@ module lsbf_timebase (
   // A copy jumps to the loaded value as many cycles before the load cycle
   // as its lead, and its epoch toggles with the jump. The target is complete
   // from the third cycle of a load, which bounds the lead.
-  wire [N_COPY*TS_W-1:0] copy_now;
-  wire [     N_COPY-1:0] copy_epoch;
-  // Read only by the proof of the copies
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [     N_COPY-1:0] copy_full;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar c;
   generate
@@ -350,6 +387,7 @@ module lsbf_timebase (
   assign ts_now         = ts_now_reg;
   assign load_pending   = load_pending_reg;
   assign load_done      = load_done_reg;
+  assign load_soon      = load_soon_reg;
   assign load_delta     = load_delta_reg;
   assign frame_boundary = frame_boundary_reg;
   assign frame_last     = frame_last_reg;

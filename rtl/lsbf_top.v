@@ -72,6 +72,7 @@ module lsbf_top #(
   wire [`LSBF_TS_W-1:0] now_ing;
   wire load_pending;
   wire load_done;
+  wire load_soon;
   wire [`LSBF_TS_W-1:0] load_delta;
   wire frame_boundary;
   wire [`LSBF_TS_W-1:0] frame_last;
@@ -487,6 +488,7 @@ module lsbf_top #(
       .now_ing       (now_ing),
       .load_pending  (load_pending),
       .load_done     (load_done),
+      .load_soon     (load_soon),
       .load_delta    (load_delta),
       .frame_boundary(frame_boundary),
       .frame_last    (frame_last),
@@ -1263,7 +1265,7 @@ module lsbf_top #(
       .ts_now         (now_trk),
       .epoch_trk      (epoch_trk),
       .load_pending   (load_pending),
-      .load_done      (load_done),
+      .load_soon      (load_soon),
       .load_delta     (load_delta),
       .meas_valid     (meas_valid),
       .meas_beam      (meas_beam),

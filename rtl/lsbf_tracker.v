@@ -22,7 +22,7 @@ module lsbf_tracker #(
     input  wire [             `LSBF_TS_W-1:0] ts_now,
     input  wire                               epoch_trk,
     input  wire                               load_pending,
-    input  wire                               load_done,
+    input  wire                               load_soon,
     input  wire [             `LSBF_TS_W-1:0] load_delta,
     input  wire                               meas_valid,
     input  wire [                        1:0] meas_beam,
@@ -126,6 +126,17 @@ module lsbf_tracker #(
   `include "lsbf_beam_bits.vh"
 
   wire clear = !rst_n || ctl_rst;
+
+  // Mark the load cycle from a register of its own, set by the time base's warning a cycle ahead
+  reg  load_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_done_reg <= 1'b0;
+    end else begin
+      load_done_reg <= load_soon;
+    end
+  end
 
   // Loop state per beam
   reg [`LSBF_TRK_MODE_W*N_BEAM-1:0] mode_reg;
@@ -241,11 +252,11 @@ module lsbf_tracker #(
     end
   end
 
-  wire job_start = step_reg == ST_IDLE && pick_any && !load_pending && !load_done &&
+  wire job_start = step_reg == ST_IDLE && pick_any && !load_pending && !load_done_reg &&
       rebase_high_reg == {N_BEAM{1'b0}} && !geo_high_reg;
 
   always @(posedge clk) begin
-    if (clear || load_done) begin
+    if (clear || load_done_reg) begin
       pend_reg      <= {N_BEAM{1'b0}};
       pend_meas_reg <= {N_BEAM{1'b0}};
     end else begin
@@ -507,7 +518,7 @@ module lsbf_tracker #(
       step_reg     <= ST_IDLE;
       job_beam_reg <= {BW{1'b0}};
       job_kill_reg <= 1'b0;
-    end else if (load_done && step_reg != ST_POST && step_reg != ST_WAIT) begin
+    end else if (load_done_reg && step_reg != ST_POST && step_reg != ST_WAIT) begin
       step_reg <= ST_IDLE;
     end else begin
       case (step_reg)
@@ -563,7 +574,7 @@ module lsbf_tracker #(
     end else if (geo_valid) begin
       t_geo_reg <= ts_now;
       geo_high_reg <= 1'b0;
-    end else if (load_done) begin
+    end else if (load_done_reg) begin
       {geo_carry_reg, t_geo_reg[HALF-1:0]} <= {1'b0, t_geo_reg[HALF-1:0]} +
           {1'b0, delta_reg[HALF-1:0]};
       geo_high_reg <= 1'b1;
@@ -580,12 +591,12 @@ module lsbf_tracker #(
     if (clear) begin
       rebase_high_reg <= {N_BEAM{1'b0}};
     end else begin
-      rebase_high_reg <= load_done ? (tracked_now & ~restart_now) : {N_BEAM{1'b0}};
+      rebase_high_reg <= load_done_reg ? (tracked_now & ~restart_now) : {N_BEAM{1'b0}};
     end
   end
 
   // Store the loop state, restarts first
-  wire store = step_reg == ST_STORE && !job_kill_reg && !kill_now && !load_done;
+  wire store = step_reg == ST_STORE && !job_kill_reg && !kill_now && !load_done_reg;
 
   always @(posedge clk) begin
     if (clear) begin
@@ -608,7 +619,7 @@ module lsbf_tracker #(
           t_int_reg[b*TS_W+:TS_W] <= ts_now;
           acq_sum_reg[b*AW+:AW] <= {AW{1'b0}};
           acq_n_reg[b*NW+:NW] <= {NW{1'b0}};
-        end else if (load_done) begin
+        end else if (load_done_reg) begin
           {rebase_carry_reg[b], t_int_reg[b*TS_W+:HALF]} <=
               {1'b0, t_int_reg[b*TS_W+:HALF]} + {1'b0, delta_reg[HALF-1:0]};
         end else if (rebase_high_reg[b]) begin

@@ -72,6 +72,13 @@ module lsbf_seq_formal #(
     assume (!ts_now[`LSBF_TS_W-1]);
   end
 
+  // Keep the frame length within the small time base's half-width adders
+  // The 32-bit length always fits the 32-bit halves of the full time base,
+  // where the boundary adds are exact.
+  always_comb begin
+    assume (cfg_frame_len < 32'(1 << (`LSBF_TS_W / 2 - 1)));
+  end
+
   // Run a control reset as the register block does
   assign ctl_rst_start = rst_n && ctl_request && (ctl_left_q == '0);
   assign ctl_rst = ctl_rst_start || (ctl_left_q != '0);

@@ -314,15 +314,18 @@ module lsbf_timebase_load_sva (
     input logic [             1:0] load_step_reg,
     input logic [  `LSBF_TS_W-1:0] load_target_reg,
     input logic [  `LSBF_TS_W-1:0] load_delta_reg,
-    input logic [7*`LSBF_TS_W-1:0] copy_now,
-    input logic [             6:0] copy_epoch,
-    input logic [             6:0] copy_full
+    input logic [8*`LSBF_TS_W-1:0] copy_now,
+    input logic [             7:0] copy_epoch,
+    input logic [             7:0] copy_full,
+    input logic                    match_reg,
+    input logic [  `LSBF_TS_W-1:0] frame_next_reg,
+    input logic [  `LSBF_TS_W-1:0] frame_last_reg
 );
 
   localparam int TS_W = `LSBF_TS_W;
   localparam int HALF_W = TS_W / 2;
   localparam int D_LOAD = `LSBF_D_LOAD;
-  localparam int N_COPY = 7;
+  localparam int N_COPY = 8;
   localparam int LEADS[N_COPY] = '{
       `LSBF_LEAD_SEQ,
       `LSBF_LEAD_HO,
@@ -330,10 +333,18 @@ module lsbf_timebase_load_sva (
       `LSBF_LEAD_REG,
       `LSBF_LEAD_MAN,
       `LSBF_LEAD_GEO,
-      `LSBF_LEAD_ING
+      `LSBF_LEAD_ING,
+      1
   };
 
   logic [N_COPY-1:0] copy_ok;
+  logic match_ok;
+
+  // The registered boundary compare matches the direct one whenever no load is pending, and the
+  // last boundary is the loaded value while one is
+  assign match_ok = load_pending_reg ? frame_last_reg == load_value_reg :
+      match_reg == (now_reg == frame_next_reg);
+
   logic [N_COPY-1:0] copy_moved;
   logic [N_COPY-1:0] copy_epoch_base;
 
@@ -381,6 +392,7 @@ module lsbf_timebase_load_sva (
       f_load_sums : assert (sums_ok);
       f_low_full : assert (low_ok);
       f_copies : assert (copy_ok == '1);
+      f_boundary_match : assert (match_ok);
     end
   end
 `else
@@ -404,6 +416,9 @@ module lsbf_timebase_load_sva (
 
   a_copies :
   assert property (@(posedge clk) disable iff (!rst_n) copy_ok == '1);
+
+  a_boundary_match :
+  assert property (@(posedge clk) disable iff (!rst_n) match_ok);
 `endif
 
 endmodule
@@ -823,7 +838,10 @@ bind lsbf_timebase lsbf_timebase_load_sva u_load_sva (
     .load_delta_reg  (load_delta_reg),
     .copy_now        (copy_now),
     .copy_epoch      (copy_epoch),
-    .copy_full       (copy_full)
+    .copy_full       (copy_full),
+    .match_reg       (match_reg),
+    .frame_next_reg  (frame_next_reg),
+    .frame_last_reg  (frame_last_reg)
 );
 `endif
 

@@ -17,6 +17,7 @@ module lsbf_timebase_sva (
     input logic [       `LSBF_TS_W-1:0] ts_now,
     input logic                         load_pending,
     input logic                         load_done,
+    input logic                         load_soon,
     input logic [       `LSBF_TS_W-1:0] load_delta,
     input logic                         frame_boundary,
     input logic [       `LSBF_TS_W-1:0] frame_last,
@@ -72,6 +73,13 @@ module lsbf_timebase_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       !load_pending ##1 load_pending |->
       (load_pending && !load_done) [* D_LOAD - 1] ##1 (load_pending && load_done) ##1 !load_pending);
+
+  // Warn of the load cycle exactly one cycle ahead
+  a_load_soon :
+  assert property (@(posedge clk) disable iff (!rst_n) load_soon |=> load_done);
+
+  a_load_soon_before :
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && load_done |-> $past(load_soon));
 
   a_load_value :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -158,6 +166,7 @@ bind lsbf_timebase lsbf_timebase_sva u_sva (
     .ts_now        (ts_now),
     .load_pending  (load_pending),
     .load_done     (load_done),
+    .load_soon     (load_soon),
     .load_delta    (load_delta),
     .frame_boundary(frame_boundary),
     .frame_last    (frame_last),

@@ -70,7 +70,7 @@ module tb_trk;
   int miss_every = 0;
   int meas_count = 0;
   logic load_pending = 1'b0;
-  logic load_done = 1'b0;
+  logic load_soon = 1'b0;
   logic [63:0] load_delta = '0;
 
   // The bench runs on its own time, the block on timestamps moved by every load
@@ -101,7 +101,7 @@ module tb_trk;
       .ts_now         (ts_now),
       .epoch_trk      (epoch_trk),
       .load_pending   (load_pending),
-      .load_done      (load_done),
+      .load_soon      (load_soon),
       .load_delta     (load_delta),
       .meas_valid     (meas_valid),
       .meas_beam      (2'd0),
@@ -374,7 +374,7 @@ module tb_trk;
     geo_valid <= 1'b0;
     rsp_valid <= 1'b0;
     load_pending <= 1'b0;
-    load_done <= 1'b0;
+    load_soon <= 1'b0;
     if (rst_n) begin
       t_new  = phys + STEP;
       ts_new = t_new + shift;
@@ -500,6 +500,7 @@ module tb_trk;
         event_step = 1;
         if (event_delta != 0) begin
           load_pending <= 1'b1;
+          load_soon    <= 1'b1;
           load_delta   <= 64'(event_delta);
         end else ctl_rst <= 1'b1;
       end else if (event_step == 1) begin
@@ -508,7 +509,6 @@ module tb_trk;
         if (event_delta != 0) begin
           shift += event_delta;
           ts_new += event_delta;
-          load_done <= 1'b1;
           epoch_trk <= !epoch_trk;
           foreach (geo_log[i]) geo_log[i].at += event_delta;
           foreach (meas_log[i]) meas_log[i].at += event_delta;
