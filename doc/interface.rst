@@ -3541,7 +3541,9 @@ is dropped too, but the loop update of its measurement may already have
 been made. A load posted before the load cycle and taken in it or later
 belongs to the old epoch and is refused as stale. Its next load follows the next
 measurement or multiple of 2^18 of the new time base. The control-plane
-reset and ``rst_n`` clear every beam to off.
+reset and ``rst_n`` clear every beam to off. The tracker registers the
+control-plane reset once more, so its clear runs from the second cycle of
+the reset to the cycle after the reset's last.
 
 Registers
 ~~~~~~~~~

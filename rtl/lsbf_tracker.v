@@ -125,7 +125,18 @@ module lsbf_tracker #(
 
   `include "lsbf_beam_bits.vh"
 
-  wire clear = !rst_n || ctl_rst;
+  // Register the control reset again before it fans out to the loop state
+  reg ctl_rst_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctl_rst_reg <= 1'b0;
+    end else begin
+      ctl_rst_reg <= ctl_rst;
+    end
+  end
+
+  wire clear = !rst_n || ctl_rst_reg;
 
   // Mark the load cycle from a register of its own, set by the time base's warning a cycle ahead
   reg  load_done_reg;
