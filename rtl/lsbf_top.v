@@ -72,6 +72,7 @@ module lsbf_top #(
   wire [`LSBF_TS_W-1:0] now_ing;
   wire load_pending;
   wire load_done;
+  wire load_soon;
   wire [`LSBF_TS_W-1:0] load_delta;
   wire frame_boundary;
   wire [`LSBF_TS_W-1:0] frame_last;
@@ -202,6 +203,7 @@ module lsbf_top #(
   wire [`LSBF_TS_W-1:0] rsp_ts;
   wire [N_BEAM-1:0] swap_queued;
   wire [N_BEAM-1:0] swap_cancel;
+  wire ctl_free;
   wire [N_BEAM-1:0] apply_swap;
   wire [N_BEAM-1:0] apply_nco;
   wire [`LSBF_FREQ_W*N_BEAM-1:0] apply_freq;
@@ -510,6 +512,7 @@ module lsbf_top #(
       .now_ing       (now_ing),
       .load_pending  (load_pending),
       .load_done     (load_done),
+      .load_soon     (load_soon),
       .load_delta    (load_delta),
       .frame_boundary(frame_boundary),
       .frame_last    (frame_last),
@@ -725,8 +728,10 @@ module lsbf_top #(
       .rst_n          (rst_n),
       .ctl_rst        (ctl_rst),
       .ctl_rst_start  (ctl_rst_start),
-      .ts_now         (now_seq),
+      .now_seq        (now_seq),
       .epoch_seq      (epoch_seq),
+      .frame_sync     (frame_sync),
+      .load_arm       (load_arm),
       .load_pending   (load_pending),
       .load_done      (load_done),
       .req_valid      (req_valid),
@@ -747,6 +752,7 @@ module lsbf_top #(
       .shadow_state   (shadow_state),
       .swap_queued    (swap_queued),
       .swap_cancel    (swap_cancel),
+      .ctl_free       (ctl_free),
       .apply_swap     (apply_swap),
       .apply_nco      (apply_nco),
       .apply_freq     (apply_freq),
@@ -769,7 +775,7 @@ module lsbf_top #(
   ) u_beam_state (
       .clk           (clk),
       .rst_n         (rst_n),
-      .ctl_rst_start (ctl_rst_start),
+      .ctl_free      (ctl_free),
       .sw_ctrl_we    (sw_ctrl_we),
       .sw_ready      (sw_ready),
       .sw_discard    (sw_discard),
@@ -1319,7 +1325,7 @@ module lsbf_top #(
       .ts_now         (now_trk),
       .epoch_trk      (epoch_trk),
       .load_pending   (load_pending),
-      .load_done      (load_done),
+      .load_soon      (load_soon),
       .load_delta     (load_delta),
       .meas_valid     (meas_valid),
       .meas_beam      (meas_beam),

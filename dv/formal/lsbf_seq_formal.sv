@@ -37,6 +37,8 @@ module lsbf_seq_formal #(
   logic [`LSBF_TS_W-1:0] ts_now, load_delta, frame_last, frame_next;
   logic load_pending, load_done, frame_boundary;
   logic epoch_seq;
+  logic [`LSBF_TS_W-1:0] now_seq;
+  logic ctl_free;
   logic [2:0] req_ready;
   logic rsp_valid, rsp_refused;
   logic [1:0] rsp_src;
@@ -70,6 +72,13 @@ module lsbf_seq_formal #(
     assume (!ts_now[`LSBF_TS_W-1]);
   end
 
+  // Keep the frame length within the small time base's half-width adders
+  // The 32-bit length always fits the 32-bit halves of the full time base,
+  // where the boundary adds are exact.
+  always_comb begin
+    assume (cfg_frame_len < 32'(1 << (`LSBF_TS_W / 2 - 1)));
+  end
+
   // Run a control reset as the register block does
   assign ctl_rst_start = rst_n && ctl_request && (ctl_left_q == '0);
   assign ctl_rst = ctl_rst_start || (ctl_left_q != '0);
@@ -91,8 +100,9 @@ module lsbf_seq_formal #(
       .cfg_frame_len (cfg_frame_len),
       .cfg_load_value(cfg_load_value),
       .load_arm      (load_arm),
-      .now_seq       (ts_now),
+      .now_seq       (now_seq),
       .epoch_seq     (epoch_seq),
+      .now_reg       (ts_now),
       .load_pending  (load_pending),
       .load_done     (load_done),
       .load_delta    (load_delta),
@@ -108,8 +118,10 @@ module lsbf_seq_formal #(
       .rst_n          (rst_n),
       .ctl_rst        (ctl_rst),
       .ctl_rst_start  (ctl_rst_start),
-      .ts_now         (ts_now),
+      .now_seq        (now_seq),
       .epoch_seq      (epoch_seq),
+      .frame_sync     (frame_sync),
+      .load_arm       (load_arm),
       .load_pending   (load_pending),
       .load_done      (load_done),
       .req_valid      (req_valid),
@@ -130,6 +142,7 @@ module lsbf_seq_formal #(
       .shadow_state   (shadow_state),
       .swap_queued    (swap_queued),
       .swap_cancel    (swap_cancel),
+      .ctl_free       (ctl_free),
       .apply_swap     (apply_swap),
       .apply_nco      (apply_nco),
       .apply_freq     (apply_freq),
@@ -152,7 +165,7 @@ module lsbf_seq_formal #(
   ) u_beam_state (
       .clk           (clk),
       .rst_n         (rst_n),
-      .ctl_rst_start (ctl_rst_start),
+      .ctl_free      (ctl_free),
       .sw_ctrl_we    (sw_ctrl_we),
       .sw_ready      (sw_ready),
       .sw_discard    (sw_discard),
