@@ -21,16 +21,17 @@ from runner import ROOT, Case, read_text, run_cases, run_step, summarize  # noqa
 TARGET = 90.0
 WALL_LIMIT_S = 900
 
-# Unit benches that run in Verilator: file list, top, cover files bound into it and defines.
-# The solver's bench holds only its fallback case, because with every case body its C++ does
-# not compile in reasonable time.
+# Unit benches that run in Verilator: file list, top, cover files bound into it and options.
+# The solver's bench unrolls no large loop, because its reference solve unrolled into every
+# call of it made one C++ source of 170 MB. Its coverage build holds the fallback case alone.
 UNIT_BENCHES = {
     "ho": ("dv/ho/ho.f", "tb_ho", ["dv/cov/lsbf_cover_handover.sv"], []),
     "trk": ("dv/trk/trk.f", "tb_trk", [], []),
     "solver": ("dv/solver/tb_solver.f", "tb_solver", ["dv/cov/lsbf_cover_solver.sv"],
-               ["+define+SOLVER_FALLBACK_ONLY"]),
+               ["--unroll-stmts", "1000"]),
     "gen": ("dv/gen/gen.f", "tb_coef_gen", [], []),
 }
+COVERAGE_DEFINES = {"solver": ["+define+SOLVER_FALLBACK_ONLY"]}
 
 
 def read_selection(path):
@@ -43,7 +44,7 @@ def read_selection(path):
                 continue
             fields = line.split()
             if len(fields) != 2 or fields[0] not in ["top"] + list(UNIT_BENCHES):
-                raise SystemExit(f"{path}:{number}: expected 'bench name:seed', got {line!r}")
+                raise SystemExit(f"{path}:{number}: expected 'bench name:seed' or 'bench *', got {line!r}")
             entries.append((fields[0], fields[1], f"{path}:{number}"))
     return entries
 
@@ -68,10 +69,12 @@ def unit_entries(bench):
     return entries
 
 
-def unit_spec(bench, params):
-    files, top, cover, defines = UNIT_BENCHES[bench]
-    name = f"{bench}_" + run_tests.config_name(list(params))
-    return {"name": name, "top": top, "files": defines + ["-f", files] + cover, "params": list(params)}
+def unit_spec(bench, params, every_case=False):
+    files, top, cover, options = UNIT_BENCHES[bench]
+    defines = [] if every_case else COVERAGE_DEFINES.get(bench, [])
+    name = f"{bench}_" + run_tests.config_name(list(params)) + ("_reduced" if defines else "")
+    return {"name": name, "top": top, "files": ["-f", files] + cover, "params": list(params),
+            "options": options + defines}
 
 
 def unit_case(bench, entry, binary, build):
@@ -143,6 +146,8 @@ def main():
     parser.add_argument("--opt", default="-O1", help="optimization of the evaluation code")
     parser.add_argument("--target", type=float, default=TARGET)
     parser.add_argument("--build-only", action="store_true", help="stop after the builds")
+    parser.add_argument("--every-case", action="store_true",
+                        help="build the unit benches with every case, and check no coverage")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     sim_jobs = args.jobs
@@ -156,7 +161,8 @@ def main():
     for bench, selector, where in read_selection(args.select):
         name, _, seed = selector.partition(":")
         pool = tops if bench == "top" else unit_lists[bench]
-        found = [entry for entry in pool if entry["name"] == name and (not seed or str(entry["seed"]) == seed)]
+        found = [entry for entry in pool if selector == "*" or
+                 (entry["name"] == name and (not seed or str(entry["seed"]) == seed))]
         if not found:
             raise SystemExit(f"{where}: no list entry {bench} {selector}")
         (chosen_tops if bench == "top" else chosen_units).extend((bench, entry) for entry in found)
@@ -165,7 +171,7 @@ def main():
     top_sets = sorted({tuple(entry["overrides"]) for _, entry in chosen_tops}, key=lambda item: (item != (), item))
     unit_sets = sorted({(bench, tuple(entry["params"])) for bench, entry in chosen_units})
     specs = [verilate.top_spec(overrides) for overrides in top_sets]
-    specs += [unit_spec(bench, params) for bench, params in unit_sets]
+    specs += [unit_spec(bench, params, args.every_case) for bench, params in unit_sets]
     # The bench builder splits args.jobs cores between its parallel builds
     args.jobs = args.build_jobs
     build_start = time.time()
@@ -195,7 +201,7 @@ def main():
                           lambda entry=entry: run_tests.run_one(entry, run_args), entry["xfail"],
                           run_tests.LONG_TESTS.get(entry["name"], 40)))
     for bench, entry in chosen_units:
-        binary = os.path.join(args.build, "bench", unit_spec(bench, entry["params"])["name"], "Vtb")
+        binary = os.path.join(args.build, "bench", unit_spec(bench, entry["params"], args.every_case)["name"], "Vtb")
         cases.append(unit_case(bench, entry, binary, os.path.join(args.build, "units")))
 
     # Run every case, then judge each bench
@@ -206,6 +212,10 @@ def main():
     for bench in sorted({case.bench for case in cases}):
         part = [result for result in results if result["case"].bench == bench]
         code |= summarize(part, sum(1 for case in cases if case.bench == bench), f"coverage {bench}")
+
+    if args.every_case:
+        print(f"coverage: {'passed' if code == 0 else 'FAILED'} in {time.time() - started:.0f} s")
+        return code
 
     # Coverage of the passed runs
     runs = []

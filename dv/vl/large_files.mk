@@ -1,9 +1,10 @@
 # Compile settings of the Verilator benches' largest files
 
-# The test bodies become one coroutine of about 24 MB in the default build. Compile it, and any
-# other generated file that size, without optimization: it only steps the tests, and optimized it
-# alone outlasts the rest of the build. The precompiled header carries the other files' flags, so
-# these files read the plain header instead.
+# Compile the test bodies' coroutine (about 24 MB in the default build, 25 MB at N_ELEM 32) and
+# any other generated file over 4 MB without optimization. They only step the tests or hold
+# one long function, and optimized they alone outlast the rest of the build. The benches are
+# verilated without output groups, so each of these files is compiled on its own. The
+# precompiled header carries the other files' flags, so these files read the plain header.
 LARGE_OBJS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name 'V*.cpp' -size +4M -printf '%f '))
 
 $(LARGE_OBJS): override OPT_FAST := -O0

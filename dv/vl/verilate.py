@@ -23,12 +23,15 @@ SHARED = "all"
 # Wait for this much free memory before a build starts
 MEMORY_NEEDED_KB = 3 * 1024 * 1024
 
+# Keep output groups off, so that every generated file compiles on its own. Verilator otherwise
+# joins them into one group per compile job, and at N_ELEM 32 a single group's compile grew past
+# 6 GB. large_files.mk can then compile the largest files without optimization.
 FLAGS = [
     "--binary", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TICKCOUNT",
-    "--output-split", "5000", "--output-split-cfuncs", "2000",
+    "--output-split", "20000", "--output-split-cfuncs", "2000", "--output-groups", "0",
     "-o", "Vtb",
 ]
 
@@ -97,7 +100,7 @@ def command_of(spec, folder, jobs, opt):
                                        f"-f {os.path.join(ROOT, 'dv/vl/large_files.mk')}"]
     for item in spec["params"]:
         command.append(f"-G{item}")
-    return command + ["dv/vl/coverage.vlt"] + spec["files"]
+    return command + spec.get("options", []) + ["dv/vl/coverage.vlt"] + spec["files"]
 
 
 def parameter_sets(lists):

@@ -6,7 +6,7 @@ VL_PARALLEL ?= 2
 VL_OPT ?= -O1
 VL_RINIT = +verilator+rand+reset+2
 
-.PHONY: coverage verilate vl-test vl-coverage vl-all vl-past-repro vl-nba-repro vl-signed-repro
+.PHONY: coverage verilate vl-test vl-coverage vl-units vl-all vl-past-repro vl-nba-repro vl-signed-repro
 
 # Line and branch coverage of the RTL and the cover points, on the tests of dv/vl/coverage.list.
 # Fails below 90% of the lines or branches, on a cover point not hit, a failed build or test.
@@ -29,9 +29,16 @@ vl-coverage:
 	$(PYTHON) dv/vl/coverage.py --tests $(VL_BUILD)/tests --passed $(VL_BUILD)/tests.log \
 	  --out $(VL_BUILD)/coverage
 
+# Every case of the generator and solver benches, at each size of their lists
+vl-units:
+	mkdir -p $(VL_BUILD); set -o pipefail; $(PYTHON) dv/vl/coverage_run.py --build $(VL_BUILD)/units \
+	  --select dv/vl/units.list --every-case --jobs $(VL_PARALLEL) --build-jobs $(VL_JOBS) \
+	  --parallel $(VL_PARALLEL) --opt=$(VL_OPT) | tee $(VL_BUILD)/units.log
+
 # Whole run: build, every test, then coverage of the passed ones even when a test failed
 vl-all:
-	status=0; $(MAKE) vl-test || status=1; $(MAKE) vl-coverage || status=1; exit $$status
+	status=0; $(MAKE) vl-test || status=1; $(MAKE) vl-coverage || status=1; $(MAKE) vl-units || status=1; \
+	  exit $$status
 
 # Reduced case of the $past fault, fails while Verilator has it
 vl-past-repro:
