@@ -255,8 +255,54 @@ instance of the default build, the lowest are ``lsbf_beam_bits.vh`` (58%),
 ``lsbf_geo_round.v`` (62%), ``lsbf_ho_decide.v`` (78%), ``lsbf_delay.v``
 (81%) and ``lsbf_coef_gen_scale.v`` (84%). The solver's beam sequencer
 (97% of lines) and the adaptive register windows (96%) are no longer among
-them. No test was added for the generator's scaling or for the speed
-clamps of the scheduler.
+them. The generator's testbench, now in ``make coverage``, reaches every line
+and branch of ``lsbf_coef_gen_req.v`` and 15 of the 19 lines of
+``lsbf_coef_gen_scale.v`` on its own. These figures were not measured again
+with it. The points that the table below names stay unreached, each for the
+reason given, and no test was added for them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Points not reached
+     - Reason
+   * - ``lsbf_beam_bits.vh``
+     - The functions that the including module never calls, in each
+       instance of that module
+     - The file is included whole into four modules, and each module calls
+       only some of its three functions. The scheduler's top level calls
+       no ``one_hot``, its role table neither ``pick`` nor ``beam_first``,
+       and the tracker only ``pick``. The uncalled bodies still count in
+       each instance.
+   * - ``lsbf_geo_round.v``
+     - The unsigned arm in the signed instances (five in the beam
+       unit, one in the extrapolator), the signed arms in the two
+       unsigned instances of the range unit, and saturation arms
+     - ``UNSIGNED`` is a parameter, so each instance takes one arm only.
+       The saturation arms need an input beyond the output range. The
+       interface specification has such values saturate, but no test
+       drives a range, speed or Doppler that far, and which instances can
+       saturate at all was not worked out.
+   * - ``lsbf_delay.v``
+     - The clearing loop in the instances without reset, and the shift
+       loop's body in the one-stage instances
+     - ``RESET`` and ``DEPTH`` are parameters, so these statements are dead
+       in those instances.
+   * - ``lsbf_ho_decide.v``
+     - The clamps of the speed to plus or minus 2,048 m/s
+     - The interface specification gives the clamp, but no test drives a
+       speed beyond 2,048 m/s. A negative speed also raises ``VEL_ALARM``,
+       which stops the decisions. The scheduler's testbench could reach the
+       upper clamp by driving ``geo_vel`` past 2^27, but its checks follow
+       the train's motion and do not model a clamped advance.
+   * - ``lsbf_coef_gen_scale.v``
+     - The left shift of a beam whose largest product is small, and the
+       saturation of a positive coefficient
+     - The left shift needs every product of weight and Lagrange tap of a
+       beam below 2^17, far below the weights of any test. The positive
+       saturation needs a positive product whose 18 bits below its leading
+       one are all set, which random weights hit about once in 2^17 draws.
 
 Every one of the 26 cover points is hit, ``E = 0`` and ``W_EXP`` out of
 range by the solver testbench's ``fallback`` case and the zero diagonal
@@ -266,21 +312,26 @@ without loading by ``cov_fallback_unloaded``.
 statements in the branch of a generate that uses registers instead of a
 macro, which the default build does not take, so neither shows a point.
 
-Some Verilator benches do not run in ``make coverage``. The generator's
-testbench builds but fails its checks in every case under Verilator (76
-failures in ``gen_steer``, among them Lagrange taps that differ from the
-specification and receive gains far out of range), although it passes in the
-simulator. The cause was not looked for, and no generator bench case runs in
-``make coverage``. The solver's testbench runs there with its ``fallback``
-case alone, built at ``N_ELEM`` 4 without the other case bodies. With every
-case body it generates one C++ source of 170 MB, whose compile at ``-O2`` was
-killed after 23 minutes on the shared machine, so its other cases do not run
-in Verilator. The other parameter sets of the test lists run only in ``make
-vl-all``, outside CI.
+The generator's testbench runs in ``make coverage`` with its 11 cases of the
+default build. Its earlier failures under Verilator came from a fault of
+Verilator in printing the log, not from the design (see Weaknesses,
+Verilator). The solver's testbench runs there with its ``fallback`` case
+alone, built at ``N_ELEM`` 4 without the other case bodies, to keep the build
+short. ``make vl-units`` builds both testbenches at every size of their lists,
+the solver's with every case body, and runs every case of both lists. The
+other parameter sets of the test lists and these unit cases run only in
+``make vl-all``, outside CI.
 
 In the test command on eight cores shared with the rest of CI, ``make
 coverage`` took 1,693 s, most of it the builds and within them the
-single-threaded Verilator step of the default bench. It ended last.
+single-threaded Verilator step of the default bench. It ended last. That
+run had no generator bench. Its benches were built again one at a time on
+the shared machine (load average near 40 on eight cores), with the output
+settings below. The default bench took 1,377 s, the generator's 110 s, the
+scheduler's 188 s, the solver's 138 s and the tracker's 53 s. CI builds two
+at a time, so the generator's bench is built beside the default bench, and
+its 11 cases take a few seconds each. The whole of ``make coverage`` was not
+timed again.
 
 Weaknesses
 ----------
@@ -495,7 +546,7 @@ Weaknesses
        random values than the simulator for the same seed, so its runs are
        further scenarios and not repeats.
 
-       Two faults of Verilator 5.052 are known, each with a reduced case.
+       Three faults of Verilator 5.052 are known, each with a reduced case.
        The first reads a signal declared inside a generate block from the
        first block in every block wherever its past value is sampled:
        ``$past``, ``$rose``, ``$fell``, ``$stable``, ``$changed`` and the
@@ -511,12 +562,51 @@ Weaknesses
        the same cycles in both simulators. The slave samples the same values
        at every rising edge as before (``ctl_axi_order`` and ``ctl_regs``
        logged the same transfers in the same cycles in the simulator), and
-       ``ctl_tsload`` passes in Verilator.
+       ``ctl_tsload`` passes in Verilator. The third prints a signed part
+       select (``$signed(data[17:0])``) in ``$display``, ``$fdisplay`` or
+       ``$sformat`` together with the bits above it when its sign bit is
+       clear, so a positive field reads far out of range (``make
+       vl-signed-repro``). It made every case of the generator's testbench
+       fail, because the log that its checker reads held wrong write data and
+       Lagrange taps, while the design's outputs were right. The testbench
+       now casts each printed field to ``int``, which prints right, and any
+       new print of a signed part select must do the same. With the casts
+       all 25 cases of the generator's list pass in Verilator.
 
-       The evaluation code of the benches is compiled at ``-O1``. The test
-       bodies become one coroutine of about 24 MB of C++, which is compiled
-       without optimization, because it only steps the tests and would
-       otherwise outlast the rest of the build.
+       Verilator unrolls loops of up to 64 passes and inlines a task at each
+       call. The solver testbench's reference solve, unrolled at every call,
+       made one C++ source of 170 MB. Its bench is therefore built with
+       ``--unroll-stmts 1000``, so loops with large bodies stay loops. Its
+       largest source is then 8 MB, the bench builds in 2 to 5 minutes on the
+       shared machine, and every case of its list passes at every size except
+       ``low_load`` at ``N_ELEM`` 32, the known failure (beam 3's weight
+       error 2^-9.6 against the 2^-10 bound).
+
+       The evaluation code of the benches is compiled at ``-O1``. Verilator
+       5.052 joins its C++ files into one group per compile job unless told
+       otherwise, so the largest files were compiled optimized inside a
+       group, and at ``N_ELEM`` 32 a single group's compile grew past 6 GB
+       and did not end. The benches are now built without output groups
+       (``--output-groups 0``, with ``--output-split 20000``), so each file
+       compiles on its own, and every file over 4 MB is compiled without
+       optimization. The test bodies become one coroutine of 24 MB of C++
+       (25 MB at ``N_ELEM`` 32), and the coefficient bank's read
+       multiplexer becomes one function of 20 MB at ``N_ELEM`` 32. Under a
+       load average near 40 on eight cores, the largest compile of the
+       default bench took 250 s. At ``N_ELEM`` 32 the test bodies took
+       420 s, but the multiplexer's function took 853 s and 6.8 GB, more
+       than the few minutes aimed at, and the Verilator process of that
+       build was killed (signal 9, most likely for lack of memory) while its
+       compile went on. The bench took 19 minutes to verilate and 37 to
+       compile, on three jobs and on six in the last 13 minutes.
+       Verilator's dataflow optimization appears to merge the multiplexer's
+       bit-level
+       assignments into expressions too large for the output splitting.
+       The coefficient bank verilated alone at that size with
+       ``-fno-dfg`` has no function over about 4,100 lines and no fast
+       file over 1 MB, and without it Verilator had not finished after
+       300 s. The whole bench has not been built with ``-fno-dfg``, so its
+       effect on the build and simulation time is not known.
 
        The benches leave out ``a_applied_on_time``, the concurrent twin of
        the sequencer's proof that a command applies exactly at its

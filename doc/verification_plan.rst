@@ -514,11 +514,11 @@ Line and branch coverage of the RTL is measured in Verilator, which runs the
 same testbench and unit testbenches (the simulator counts no coverage).
 ``make coverage`` builds one Verilator bench for each parameter set that its
 tests need, runs the tests named in ``dv/vl/coverage.list`` (every top-level
-entry of the default build and the scheduler, tracker and solver testbench
-cases listed there), merges the coverage of the passed runs and checks it.
+entry of the default build and the scheduler, tracker, generator and solver
+testbench cases listed there), merges the coverage of the passed runs and
+checks it. The generator's testbench runs its cases of the default build.
 The solver's testbench is built with its ``fallback`` case alone
-(``SOLVER_FALLBACK_ONLY``), because the bodies of all its cases make a C++
-source too large to compile in a few minutes. A file
+(``SOLVER_FALLBACK_ONLY``) to keep the build short. A file
 of the RTL file list that shows no point, because it holds only structure or
 its statements sit in a branch of a generate that the default build does not
 take, is named in the output.
@@ -538,7 +538,9 @@ finds them and names them in its output).
 listed known failure fails or leaves no coverage data, the data holds a line
 that the script cannot read, a figure is below its target or a cover point is
 not hit. Only passed runs are merged, so a known failure adds nothing. ``make vl-all`` runs every list entry on the benches of every
-parameter set, outside CI.
+parameter set, outside CI,
+and then every case of the generator's and solver's testbenches at each size
+of their lists (``make vl-units``, selected in ``dv/vl/units.list``).
 
 The coverage tests (``dv/tests/cov.list``) run in both simulators like the
 other lists: ``cov_fallback_weak`` trains on a faint mast with the highest
