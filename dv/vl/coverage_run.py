@@ -201,7 +201,8 @@ def main():
                           lambda entry=entry: run_tests.run_one(entry, run_args), entry["xfail"],
                           run_tests.LONG_TESTS.get(entry["name"], 40)))
     for bench, entry in chosen_units:
-        binary = os.path.join(args.build, "bench", unit_spec(bench, entry["params"], args.every_case)["name"], "Vtb")
+        spec = unit_spec(bench, entry["params"], args.every_case)
+        binary = os.path.join(args.build, "bench", spec["name"], "Vtb")
         cases.append(unit_case(bench, entry, binary, os.path.join(args.build, "units")))
 
     # Run every case, then judge each bench
