@@ -541,8 +541,10 @@ Weaknesses
        optimized, when 99 of 103 entries passed, ``ctl_tsload`` failed for
        the second fault below, and the three entries of the largest build
        (``N_ELEM=32``, ``N_BEAM=4``, ``N_TAP=5``) were not run because its
-       bench was still compiling. It has not been run since, so the largest
-       build's tests have never run in Verilator. Verilator draws other
+       bench was still compiling. It has not been run in full since. With
+       the build settings below, the largest build's bench was built on its
+       own and its three entries (``rx_sweep``, ``rx_swap_timed`` and
+       ``tx_sweep``) passed on it in 43 to 102 s each. Verilator draws other
        random values than the simulator for the same seed, so its runs are
        further scenarios and not repeats.
 

@@ -72,8 +72,8 @@ arithmetic, and the register header for software is `lsbf_regs.h`.
 | `make mutants` | rechecks every row of the fault table `dv/mutants.tsv`: each caught deliberate fault against its catching test, each fault proved equivalent by its proof, and each row whose line is gone |
 | `make mutants-find` | searches a catching test for every row without a verdict, through the unit bench cases that compile its file and then the quick top-level tests, and records it (`MUTANTS="m33 m44"` tries only those rows and leaves the table) |
 | `make mutants-eqy` | the equivalence proofs of the faults that no test can catch, one after another |
-| `make coverage` | line and branch coverage of the RTL and the verification plan's cover points, on Verilator benches of the default build and the scheduler, tracker and solver testbenches running the tests of `dv/vl/coverage.list`; fails below 90% or on a cover point not hit |
-| `make vl-all` | the Verilator benches of every parameter set, every test on them, and line and branch coverage, outside CI |
+| `make coverage` | line and branch coverage of the RTL and the verification plan's cover points, on Verilator benches of the default build and the scheduler, tracker, generator and solver testbenches running the tests of `dv/vl/coverage.list`; fails below 90% or on a cover point not hit |
+| `make vl-all` | the Verilator benches of every parameter set, every test on them, line and branch coverage, and every generator and solver testbench case (`make vl-units`), outside CI |
 | `make formal` | the proofs of `dv/formal` at small sizes: sequencer, time base and beam state, shadow ownership, beam output, AXI4-Lite progress and the solver's arbiters |
 
 The tools behind each target, with their versions, are named on the tools
