@@ -258,7 +258,9 @@ instance of the default build, the lowest are ``lsbf_beam_bits.vh`` (58%),
 them. The generator's testbench, now in ``make coverage``, reaches every line
 and branch of ``lsbf_coef_gen_req.v`` and 15 of the 19 lines of
 ``lsbf_coef_gen_scale.v`` on its own. These figures were not measured again
-with it. The points that the table below names stay unreached, each for the
+with it. Every line and branch point of its bench is also a point of the
+default build, so its cases can only raise the figures counted once in the
+source. The points that the table below names stay unreached, each for the
 reason given, and no test was added for them.
 
 .. list-table::
