@@ -604,13 +604,16 @@ Weaknesses
        compile went on. The bench took 19 minutes to verilate and 37 to
        compile, on three jobs and on six in the last 13 minutes.
        Verilator's dataflow optimization appears to merge the multiplexer's
-       bit-level
-       assignments into expressions too large for the output splitting.
-       The coefficient bank verilated alone at that size with
-       ``-fno-dfg`` has no function over about 4,100 lines and no fast
-       file over 1 MB, and without it Verilator had not finished after
-       300 s. The whole bench has not been built with ``-fno-dfg``, so its
-       effect on the build and simulation time is not known.
+       bit-level assignments into expressions too large for the output
+       splitting, so the benches of ``N_ELEM`` 32 are built with it off
+       (``-fno-dfg``). That bench then holds 827 MB of C++ in 927 files
+       against 511 MB in 518, but the multiplexer no longer forms one long
+       function. On a lightly loaded machine it took 894 s in all (about
+       9.5 minutes to verilate, 4.9 GB at most) and its largest file, the
+       test bodies, compiled in under a minute. Its three tests passed on it
+       in 72 to 166 s each, against 43 to 102 s on the first bench, under
+       other loads, so the cost in simulation time was not measured
+       cleanly. The default build keeps the optimization.
 
        The benches leave out ``a_applied_on_time``, the concurrent twin of
        the sequencer's proof that a command applies exactly at its

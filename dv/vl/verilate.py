@@ -42,8 +42,14 @@ TOP_FILES = ["-f", "dv/sim.f", "-f", "dv/tb.f"] + COVER_FILES
 
 def top_spec(overrides):
     """Build of the top-level testbench at one parameter set."""
-    return {"name": config_name(list(overrides)), "top": "tb_lsbf", "files": TOP_FILES,
+    spec = {"name": config_name(list(overrides)), "top": "tb_lsbf", "files": TOP_FILES,
             "params": list(overrides)}
+    # Turn the dataflow optimization off at N_ELEM 32. It merges the coefficient bank's read
+    # multiplexer into one 20 MB function that no output split divides, whose compile took 14
+    # minutes and 6.8 GB.
+    if any(item.startswith("N_ELEM=") and int(item.split("=")[1]) >= 32 for item in overrides):
+        spec["options"] = ["-fno-dfg"]
+    return spec
 
 
 def newest_source():
