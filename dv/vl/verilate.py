@@ -23,12 +23,15 @@ SHARED = "all"
 # Wait for this much free memory before a build starts
 MEMORY_NEEDED_KB = 3 * 1024 * 1024
 
+# Keep output groups off, so that every generated file compiles on its own. Verilator otherwise
+# joins them into one group per compile job, and at N_ELEM 32 a single group's compile grew past
+# 6 GB. large_files.mk can then compile the largest files without optimization.
 FLAGS = [
     "--binary", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TICKCOUNT",
-    "--output-split", "5000", "--output-split-cfuncs", "2000",
+    "--output-split", "20000", "--output-split-cfuncs", "2000", "--output-groups", "0",
     "-o", "Vtb",
 ]
 
@@ -39,8 +42,14 @@ TOP_FILES = ["-f", "dv/sim.f", "-f", "dv/tb.f"] + COVER_FILES
 
 def top_spec(overrides):
     """Build of the top-level testbench at one parameter set."""
-    return {"name": config_name(list(overrides)), "top": "tb_lsbf", "files": TOP_FILES,
+    spec = {"name": config_name(list(overrides)), "top": "tb_lsbf", "files": TOP_FILES,
             "params": list(overrides)}
+    # Turn the dataflow optimization off at N_ELEM 32. It merges the coefficient bank's read
+    # multiplexer into one 20 MB function that no output split divides, whose compile took 14
+    # minutes and 6.8 GB.
+    if any(item.startswith("N_ELEM=") and int(item.split("=")[1]) >= 32 for item in overrides):
+        spec["options"] = ["-fno-dfg"]
+    return spec
 
 
 def newest_source():
@@ -97,7 +106,7 @@ def command_of(spec, folder, jobs, opt):
                                        f"-f {os.path.join(ROOT, 'dv/vl/large_files.mk')}"]
     for item in spec["params"]:
         command.append(f"-G{item}")
-    return command + ["dv/vl/coverage.vlt"] + spec["files"]
+    return command + spec.get("options", []) + ["dv/vl/coverage.vlt"] + spec["files"]
 
 
 def parameter_sets(lists):
