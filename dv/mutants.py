@@ -115,6 +115,12 @@ def candidates(files):
     return rows
 
 
+def line_text(item):
+    name, number = item.split(":")
+    with open(os.path.join(ROOT, "rtl", name)) as handle:
+        return name, handle.readlines()[int(number) - 1].strip()
+
+
 def shuf(items, count):
     seed_path = os.path.join(ROOT, "build", "mutant_seed.bin")
     os.makedirs(os.path.dirname(seed_path), exist_ok=True)
@@ -145,6 +151,8 @@ def write_table(rows):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
+    # Lines move as files change, so a line that already has a row is also known by its text
+    taken_text = {(row["file"], row["old"]) for row in rows}
     next_id = len(rows) + 1
     if args.files:
         groups = [(kind, [name], 1) for name in args.files for kind in ("control", "data")]
@@ -154,7 +162,8 @@ def draw(args):
     else:
         groups = (("control", CONTROL_FILES, args.per_kind), ("data", DATA_FILES, args.per_kind))
     for kind, files, count in groups:
-        pool = [item for item in candidates(files) if tuple(item.split(":")) not in taken]
+        pool = [item for item in candidates(files)
+                if tuple(item.split(":")) not in taken and line_text(item) not in taken_text]
         # Split a changed file's lines by their first operator: conditions and flags, or values
         if args.files:
             pool = [item for item in pool if operator_kind(item) == kind] or pool
@@ -168,6 +177,7 @@ def draw(args):
                          "old": text.strip(), "new": text.replace(old, new, 1).strip(),
                          "test": "-", "result": "not run"})
             taken.add((name, number))
+            taken_text.add((name, text.strip()))
             next_id += 1
     write_table(rows)
     print(f"mutants: {len(rows)} rows in the table")
