@@ -100,42 +100,64 @@ module lsbf_seq_apply_sva #(
   assign late_rule = take && !take_imm &&
       ({1'b0, take_ts_given} < {1'b0, ts_now} + (TS_W + 1)'(D_MIN));
 
+  // Pass every signal a function reads as an argument
+  // Inside a function called from a concurrent assertion the simulator reads ports and
+  // the checker's own signals at their values after the clock edge, and only arguments
+  // at their sampled values. A port read in the body is a cycle late against the rest.
+  logic [ENT_W+DEPTH*(ENT_W+1):0] store;
+  logic [N_BEAM*(2+FREQ_W+RATE_W)+MAP_W:0] apply_out;
+
+  assign store = {ins_valid_reg, ins_entry_reg, queue_valid_reg, queue_entry_reg};
+  assign apply_out = {apply_swap, apply_nco, apply_freq, apply_rate, apply_map, apply_map_word};
+
   // Whether an entry is still held, in the insert register or the queue
-  function automatic logic held(input logic [ENT_W-1:0] entry);
+  function automatic logic held(input logic [ENT_W-1:0] entry,
+                                input logic [ENT_W+DEPTH*(ENT_W+1):0] state);
+    logic [DEPTH*ENT_W-1:0] entries;
+    logic [DEPTH-1:0] valid;
     logic found;
-    found = ins_valid_reg && ins_entry_reg == entry;
+    entries = state[DEPTH*ENT_W-1:0];
+    valid = state[DEPTH*ENT_W+:DEPTH];
+    found = state[ENT_W+DEPTH*(ENT_W+1)] && state[DEPTH*(ENT_W+1)+:ENT_W] == entry;
     for (int i = 0; i < DEPTH; i++) begin
-      found = found || (queue_valid_reg[i] && queue_entry_reg[i*ENT_W+:ENT_W] == entry);
+      found = found || (valid[i] && entries[i*ENT_W+:ENT_W] == entry);
     end
     return found;
   endfunction
 
   // Whether an entry leaves the queue in this cycle, to apply in the next one at now = T - A
-  // The checker's own signals are passed as arguments, because the simulator read them at
-  // their values after the clock edge inside a function called from a concurrent assertion.
-  function automatic logic due(input logic [ENT_W-1:0] entry, input logic hold, input logic cancel);
-    return !hold && !cancel && entry[TS_W-1:0] == ts_now + TS_W'(APPLY_LEAD + 1);
+  function automatic logic due(input logic [ENT_W-1:0] entry, input logic [TS_W-1:0] now,
+                               input logic hold, input logic cancel);
+    return !hold && !cancel && entry[TS_W-1:0] == now + TS_W'(APPLY_LEAD + 1);
   endfunction
 
   // Whether the apply outputs of this cycle carry an entry, and its values when no later
   // command of the same target and timestamp overrides them
-  function automatic logic applied(input logic [ENT_W-1:0] entry, input logic overridden);
+  function automatic logic applied(input logic [ENT_W-1:0] entry, input logic overridden,
+                                   input logic [N_BEAM*(2+FREQ_W+RATE_W)+MAP_W:0] outputs);
+    logic [N_BEAM-1:0] swap;
+    logic [N_BEAM-1:0] nco;
+    logic [FREQ_W*N_BEAM-1:0] freq;
+    logic [RATE_W*N_BEAM-1:0] rate;
+    logic map;
+    logic [MAP_W-1:0] map_word;
     logic [N_BEAM-1:0] mask;
     logic [1:0] beam;
     logic ok;
+    {swap, nco, freq, rate, map, map_word} = outputs;
     mask = entry[ARG0+:N_BEAM];
     beam = entry[BEAM+:2];
     ok   = 1'b1;
     if (entry[OP]) begin
-      ok = (apply_swap & mask) == mask;
+      ok = (swap & mask) == mask;
     end
     if (entry[OP+1]) begin
-      ok = apply_nco[beam] && (overridden ||
-          (apply_freq[beam*FREQ_W+:FREQ_W] == entry[ARG0+:FREQ_W] &&
-           apply_rate[beam*RATE_W+:RATE_W] == entry[ARG1+:RATE_W]));
+      ok = nco[beam] && (overridden ||
+          (freq[beam*FREQ_W+:FREQ_W] == entry[ARG0+:FREQ_W] &&
+           rate[beam*RATE_W+:RATE_W] == entry[ARG1+:RATE_W]));
     end
     if (entry[OP+2]) begin
-      ok = apply_map && (overridden || apply_map_word == entry[ARG0+:MAP_W]);
+      ok = map && (overridden || map_word == entry[ARG0+:MAP_W]);
     end
     return ok;
   endfunction
@@ -163,7 +185,7 @@ module lsbf_seq_apply_sva #(
   logic check_overridden_q;
   logic [ENT_W-1:0] check_q_entry;
 
-  assign watched_due = armed_q && due(watched_q, load_next, cancel_all);
+  assign watched_due = armed_q && due(watched_q, ts_now, load_next, cancel_all);
 
   // Whether another entry of the same target follows the last copy of the watched one
   function automatic logic followed(input logic [ENT_W-1:0] entry);
@@ -214,11 +236,12 @@ module lsbf_seq_apply_sva #(
   always_ff @(posedge clk) begin
     if (rst_n) begin
       f_late_refused : assert (!late_rule || !accept);
-      f_held : assert (!armed_q || held(watched_q));
+      f_held : assert (!armed_q || held(watched_q, store));
       f_not_passed :
       assert (!armed_q || load_pending ||
               {1'b0, watched_q[TS_W-1:0]} >= {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD + 1));
-      f_applied_on_time : assert (!check_q || applied(check_q_entry, check_overridden_q));
+      f_applied_on_time :
+      assert (!check_q || applied(check_q_entry, check_overridden_q, apply_out));
       f_stable_order : assert (!armed_q || overridden_q || !followed(watched_q));
     end
     if (rst_n && late_q) begin
@@ -262,10 +285,12 @@ module lsbf_seq_apply_sva #(
     return last_entry.exists(target_key(entry)) && last_entry[target_key(entry)] != entry;
   endfunction
 
-  function automatic logic waiting(input logic [ENT_W-1:0] entry, input logic hold,
+  function automatic logic waiting(input logic [ENT_W-1:0] entry,
+                                   input logic [ENT_W+DEPTH*(ENT_W+1):0] state,
+                                   input logic [TS_W-1:0] now, input logic hold,
                                    input logic cancel);
-    return held(entry) && !cancel &&
-        (hold || {1'b0, entry[TS_W-1:0]} > {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD + 1));
+    return held(entry, state) && !cancel &&
+        (hold || {1'b0, entry[TS_W-1:0]} > {1'b0, now} + (TS_W + 1)'(APPLY_LEAD + 1));
   endfunction
 
   // Follow every accepted command until it applies or is cancelled
@@ -273,16 +298,18 @@ module lsbf_seq_apply_sva #(
   property p_applied_on_time;
     logic [ENT_W-1:0] entry;
     @(posedge clk) disable iff (!rst_n)
-    (accept, entry = take_entry) |=> waiting(entry, load_next, cancel_all) [* 0:$] ##1
-        (cancel_all || (held(entry) && due(entry, load_next, cancel_all)));
+    (accept, entry = take_entry) |=>
+        waiting(entry, store, ts_now, load_next, cancel_all) [* 0:$] ##1
+        (cancel_all || (held(entry, store) && due(entry, ts_now, load_next, cancel_all)));
   endproperty
 
   // Apply every entry that leaves the queue in the next cycle
   property p_leaving_applied(int slot);
     logic [ENT_W-1:0] entry;
     @(posedge clk) disable iff (!rst_n)
-    (queue_valid_reg[slot] && due(queue_entry_reg[slot*ENT_W+:ENT_W], load_next, cancel_all),
-     entry = queue_entry_reg[slot*ENT_W+:ENT_W]) |=> applied(entry, overridden(entry));
+    (queue_valid_reg[slot] &&
+         due(queue_entry_reg[slot*ENT_W+:ENT_W], ts_now, load_next, cancel_all),
+     entry = queue_entry_reg[slot*ENT_W+:ENT_W]) |=> applied(entry, overridden(entry), apply_out);
   endproperty
   // verilog_format: on
 
