@@ -239,9 +239,12 @@ module lsbf_tb_log #(
           epoch++;
           rx_start = cyc;
         end
+        // Keep the commands applied in the reset's first two cycles
+        // The write takes effect when BVALID rises, which is the reset's first cycle c, and
+        // commands with T - A at c or c + 1 still apply in full.
         if (strb[0] && data[2]) begin
           obs_cancel = 1'b1;
-          obs_cancel_now = now_cur;
+          obs_cancel_now = now_cur + 1;
         end
       end
       ADDR_CMD_PUSH: begin
