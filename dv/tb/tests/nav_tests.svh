@@ -1630,7 +1630,9 @@ task automatic run_nav_test(input string name, output bit found);
     "nav_defer": nav_test_defer();
     "nav_defer_refused": nav_test_defer_refused();
     "nav_vel_alarm": nav_test_vel_alarm();
-    "nav_mast_pass": nav_test_mast_pass(160000, 80000, 12, 2);
+    // Leave 24 frames before the window, because one four-measurement acquisition can miss by
+    // 250 Hz at this SNR and 12 frames left up to 60 Hz of that in the window
+    "nav_mast_pass": nav_test_mast_pass(160000, 80000, 24, 2);
     "nav_mast_pass_long": nav_test_mast_pass(2000000, 400000, 6, 0);
     "nav_auto_pass": nav_test_auto_pass(0.0);
     "nav_auto_interferer": nav_test_auto_pass(20.0);
