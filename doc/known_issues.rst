@@ -203,8 +203,11 @@ Targets with little margin
        sent it measures 575.23 Hz (see Failing tests kept in the suite).
        The reduced build in
        CI (``nav_mast_pass``, four elements, frames of 80,000 samples) now
-       receives the mast's sequences at 0 dB element SNR and measures
-       21.23 Hz rms over 73 points (21.26 Hz recomputed). Both use an exact
+       receives the mast's sequences at 0 dB element SNR and, with 24
+       frames before the window, measures 17.67 Hz rms over 73 points
+       (17.67 Hz recomputed). Over seeds 312 to 317 it measured 12.9 Hz
+       to 26.8 Hz, where twelve frames gave 13.7 Hz to 61.1 Hz over seeds
+       312 to 318, two of them above the target. Both use an exact
        mast table, so neither includes a navigation position error. The same
        short pass at the default build, with a measurement every
        80,000 samples, gave 101.9 Hz rms (a single run outside the lists):

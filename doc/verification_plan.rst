@@ -360,7 +360,12 @@ model finds the far spare's second training 3.4% below ``Q_THRESH x E_ref``).
 ``nav_mast_pass`` sends the mast's sequences at 0 dB element SNR to a build
 of four elements, in frames of 80,000 samples with the loop gains of
 ``alpha`` 0.5 and ``beta`` 0.125, four measurements per acquisition and
-twelve frames before the window. Shorter frames cannot be given these gains
+24 frames before the window. One acquisition average at this SNR can miss
+by about 250 Hz. With twelve frames the loop had not removed that error by
+the window, so the figure depended on where the frames fell in the noise,
+and a longer register write response alone, which the specification leaves
+open, moved one seed from 21 Hz to 54 Hz.
+Shorter frames cannot be given these gains
 within the 16-bit ``KP`` field, and the loop's frequency noise grows with the
 frame rate, so at frames of 20,000 samples the same scene gave 92 Hz rms.
 
