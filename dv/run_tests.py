@@ -15,10 +15,11 @@ WALL_LIMIT_S = 900
 
 # Seconds of the longest tests, to start them first when no earlier run of the build folder has timed
 # them; a build with N_ELEM=32 takes about twice as long
-LONG_TESTS = {"adapt_train": 90, "nav_mast_pass": 70, "rx_counter_saturation": 70, "adapt_phase": 60,
-              "adapt_rst_ctl": 55, "nav_handover": 50, "adapt_sinr_0": 45, "adapt_sinr_1": 45,
-              "adapt_sinr_2": 45, "nav_handover_swap": 45, "nav_mast_table": 45, "rx_sweep": 45,
-              "rx_swap_timed": 45, "ctl_regs": 30, "ctl_reg_errors": 30}
+LONG_TESTS = {"nav_mast_pass": 200, "nav_auto_pass": 180, "nav_auto_interferer": 180,
+              "adapt_train": 90, "rx_counter_saturation": 70, "adapt_phase": 60, "adapt_rst_ctl": 55,
+              "nav_handover": 50, "adapt_sinr_0": 45, "adapt_sinr_1": 45, "adapt_sinr_2": 45,
+              "nav_handover_swap": 45, "nav_mast_table": 45, "rx_sweep": 45, "rx_swap_timed": 45,
+              "ctl_regs": 30, "ctl_reg_errors": 30}
 
 
 def read_lists(pattern):
