@@ -94,22 +94,11 @@ module lsbf_timebase (
   wire                   frame_periodic;
   wire                   boundary;
   (* keep *)wire [     HALF_W-1:0] now_high_up;
-  (* keep *)wire [     HALF_W-1:0] load_high_up;
-  (* keep *)wire [     HALF_W-1:0] last_high_up;
-  (* keep *)wire [       HALF_W:0] now_low_len;
-  (* keep *)wire [       HALF_W:0] load_low_len;
-  (* keep *)wire [       HALF_W:0] last_low_len;
-  // Only the carries of the copies are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  (* keep *)wire [       HALF_W:0] now_low_carry;
-  (* keep *)wire [       HALF_W:0] load_low_carry;
-  (* keep *)wire [       HALF_W:0] last_low_carry;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       TS_W-1:0] next_after_now;
+  wire [       TS_W-1:0] next_after_load;
+  wire [       TS_W-1:0] next_after_last;
   wire [       HALF_W:0] target_low;
   wire [       HALF_W:0] delta_low;
-  (* keep *)wire [       TS_W-1:0] next_after_now;
-  (* keep *)wire [       TS_W-1:0] next_after_load;
-  (* keep *)wire [       TS_W-1:0] next_after_last;
 
   // Decode the frame sync and the armed load
   // A sync that arrives while a load is pending is dropped entirely, so it
@@ -240,38 +229,53 @@ module lsbf_timebase (
   end
   assign boundary = sync_taken || frame_periodic;
 
-  // Add the frame length to each base in halves
-  // The upper half is incremented beside the lower add and picked by its
-  // carry. The increments and sums are kept as nets, so synthesis can
-  // neither chain an increment behind the lower carry nor share one adder
-  // behind the boundary decode. A kept copy of each lower add carries into
-  // the top quarter, so no carry net drives the whole upper half.
-  assign now_low_len = {1'b0, ts_now[HALF_W-1:0]} + cfg_frame_len;
-  assign load_low_len = {1'b0, cfg_load_value[HALF_W-1:0]} + cfg_frame_len;
-  assign last_low_len = {1'b0, frame_last_reg[HALF_W-1:0]} + cfg_frame_len;
-  assign now_low_carry = {1'b0, ts_now[HALF_W-1:0]} + cfg_frame_len;
-  assign load_low_carry = {1'b0, cfg_load_value[HALF_W-1:0]} + cfg_frame_len;
-  assign last_low_carry = {1'b0, frame_last_reg[HALF_W-1:0]} + cfg_frame_len;
-  assign load_high_up = cfg_load_value[TS_W-1:HALF_W] + 1'b1;
-  assign last_high_up = frame_last_reg[TS_W-1:HALF_W] + 1'b1;
+  // Add the frame length to each base
+  // Each quarter of the lower half is summed for both carries in and picked
+  // by the carry of the quarter below, and the upper half is incremented
+  // beside it. The sums are kept as nets, so synthesis can neither chain a
+  // quarter behind the carry below nor share one adder behind the boundary
+  // decode.
+  localparam N_BASE = 3;
+  localparam BASE_NOW = 0;
+  localparam BASE_LOAD = 1;
+  localparam BASE_LAST = 2;
 
-  assign next_after_now = {
-    now_low_carry[HALF_W] ? now_high_up[HALF_W-1:QUARTER_W] : ts_now[TS_W-1:TS_W-QUARTER_W],
-    now_low_len[HALF_W] ? now_high_up[QUARTER_W-1:0] : ts_now[HALF_W+:QUARTER_W],
-    now_low_len[HALF_W-1:0]
-  };
-  assign next_after_load = {
-    load_low_carry[HALF_W] ? load_high_up[HALF_W-1:QUARTER_W] :
-        cfg_load_value[TS_W-1:TS_W-QUARTER_W],
-    load_low_len[HALF_W] ? load_high_up[QUARTER_W-1:0] : cfg_load_value[HALF_W+:QUARTER_W],
-    load_low_len[HALF_W-1:0]
-  };
-  assign next_after_last = {
-    last_low_carry[HALF_W] ? last_high_up[HALF_W-1:QUARTER_W] :
-        frame_last_reg[TS_W-1:TS_W-QUARTER_W],
-    last_low_len[HALF_W] ? last_high_up[QUARTER_W-1:0] : frame_last_reg[HALF_W+:QUARTER_W],
-    last_low_len[HALF_W-1:0]
-  };
+  wire [N_BASE*TS_W-1:0] base_value;
+  wire [N_BASE*TS_W-1:0] base_next;
+
+  assign base_value[BASE_NOW*TS_W+:TS_W]  = ts_now;
+  assign base_value[BASE_LOAD*TS_W+:TS_W] = cfg_load_value;
+  assign base_value[BASE_LAST*TS_W+:TS_W] = frame_last_reg;
+
+  genvar n;
+  generate
+    for (n = 0; n < N_BASE; n = n + 1) begin : g_base
+      wire [     TS_W-1:0] base = base_value[n*TS_W+:TS_W];
+      (* keep *)wire [QUARTER_W:0] low_sum;
+      (* keep *)wire [QUARTER_W:0] mid_sum;
+      (* keep *)wire [QUARTER_W:0] mid_sum_up;
+      (* keep *)wire [HALF_W-1:0] high_up;
+      wire              low_carry;
+
+      assign low_sum = {1'b0, base[QUARTER_W-1:0]} + {1'b0, cfg_frame_len[QUARTER_W-1:0]};
+      assign mid_sum = {1'b0, base[QUARTER_W+:QUARTER_W]} +
+          {1'b0, cfg_frame_len[QUARTER_W+:QUARTER_W]};
+      assign mid_sum_up = {1'b0, base[QUARTER_W+:QUARTER_W]} +
+          {1'b0, cfg_frame_len[QUARTER_W+:QUARTER_W]} + 1'b1;
+      assign high_up = base[TS_W-1:HALF_W] + 1'b1;
+      assign low_carry = low_sum[QUARTER_W] ? mid_sum_up[QUARTER_W] : mid_sum[QUARTER_W];
+
+      assign base_next[n*TS_W+:TS_W] = {
+        low_carry ? high_up : base[TS_W-1:HALF_W],
+        low_sum[QUARTER_W] ? mid_sum_up[QUARTER_W-1:0] : mid_sum[QUARTER_W-1:0],
+        low_sum[QUARTER_W-1:0]
+      };
+    end
+  endgenerate
+
+  assign next_after_now  = base_next[BASE_NOW*TS_W+:TS_W];
+  assign next_after_load = base_next[BASE_LOAD*TS_W+:TS_W];
+  assign next_after_last = base_next[BASE_LAST*TS_W+:TS_W];
 
   // Move the last and next boundary
   always @(*) begin
