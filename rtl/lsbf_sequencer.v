@@ -347,7 +347,7 @@ module lsbf_sequencer #(
   reg                    ins_valid_reg;
   reg  [      ENT_W-1:0] ins_entry_reg;
   reg  [      CNT_W-1:0] count_reg;
-  reg  [      CNT_W-1:0] applying_reg;
+  reg  [      DEPTH-1:0] queue_leave_reg;
   reg                    ctl_start_reg;
 
   wire [      ENT_W-1:0] take_entry;
@@ -356,18 +356,22 @@ module lsbf_sequencer #(
   wire                   apply_open;
   wire                   cancel_all;
 
-  reg  [      DEPTH-1:0] leave;
+  wire [      DEPTH-1:0] leave;
+  reg  [      DEPTH-1:0] due;
   reg  [      DEPTH-1:0] before_ins;
   reg  [        DEPTH:0] shift_sel;
   reg  [        DEPTH:0] leave_edge;
   reg  [      CNT_W-1:0] leave_count;
   reg  [      DEPTH-1:0] packed_valid;
   reg  [      DEPTH-1:0] packed_before;
+  reg  [      DEPTH-1:0] packed_due;
   reg  [DEPTH*ENT_W-1:0] packed_entry;
   wire [      DEPTH-1:0] prev_before;
   wire [      DEPTH-1:0] prev_valid;
+  wire [      DEPTH-1:0] prev_due;
   wire [DEPTH*ENT_W-1:0] prev_entry;
   reg  [      DEPTH-1:0] queue_valid_next;
+  reg  [      DEPTH-1:0] queue_due_next;
   reg  [DEPTH*ENT_W-1:0] queue_entry_next;
   reg  [      CNT_W-1:0] count_next;
 
@@ -381,17 +385,23 @@ module lsbf_sequencer #(
   assign cancel_all = load_done || ctl_start_reg;
   assign apply_open = !load_next && !cancel_all;
 
-  // Mark entries due in this cycle and entries ahead of the new one
+  // Find entries due in this cycle and entries ahead of the new one
+  // A due entry is only marked here and leaves the queue in the next cycle,
+  // so the frame sync gates the marks and the apply flags but not the queue
+  // shift. A marked entry still counts in the cycle it leaves, and a cancel
+  // in that cycle spares it, because it applies.
+  assign leave = queue_leave_reg;
+
   always @(*) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      leave[i] = apply_open && queue_valid_reg[i] &&
+      due[i] = queue_valid_reg[i] && !queue_leave_reg[i] &&
           (queue_entry_reg[i*ENT_W+ENT_TS+:TS_W] == now_apply_reg);
       before_ins[i] = queue_valid_reg[i] && (queue_entry_reg[i*ENT_W+ENT_TS+:TS_W] <= ins_ts);
     end
   end
 
   // Decode the number leaving from the head
-  // Due entries are always a run at the head, so the step from leaving to
+  // Marked entries are always a run at the head, so the step from leaving to
   // staying names the shift directly.
   always @(*) begin
     leave_edge[0] = 1'b1;
@@ -415,11 +425,13 @@ module lsbf_sequencer #(
   always @(*) begin
     packed_valid  = {DEPTH{1'b0}};
     packed_before = {DEPTH{1'b0}};
+    packed_due    = {DEPTH{1'b0}};
     packed_entry  = {(DEPTH * ENT_W) {1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
       for (m = 0; m < DEPTH - i; m = m + 1) begin
         packed_valid[i] = packed_valid[i] | (shift_sel[m] & queue_valid_reg[i+m]);
         packed_before[i] = packed_before[i] | (shift_sel[m] & before_ins[i+m]);
+        packed_due[i] = packed_due[i] | (shift_sel[m] & due[i+m]);
         packed_entry[i*ENT_W+:ENT_W] = packed_entry[i*ENT_W+:ENT_W] |
             ({ENT_W{shift_sel[m]}} & queue_entry_reg[(i+m)*ENT_W+:ENT_W]);
       end
@@ -429,31 +441,34 @@ module lsbf_sequencer #(
   // Open a gap behind the last entry not later than the new one
   assign prev_before = {packed_before[DEPTH-2:0], 1'b1};
   assign prev_valid  = {packed_valid[DEPTH-2:0], 1'b0};
+  assign prev_due    = {packed_due[DEPTH-2:0], 1'b0};
   assign prev_entry  = {packed_entry[(DEPTH-1)*ENT_W-1:0], {ENT_W{1'b0}}};
 
   always @(*) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (!ins_valid_reg || packed_before[i]) begin
         queue_valid_next[i] = packed_valid[i];
+        queue_due_next[i] = packed_due[i];
         queue_entry_next[i*ENT_W+:ENT_W] = packed_entry[i*ENT_W+:ENT_W];
       end else if (prev_before[i]) begin
         queue_valid_next[i] = 1'b1;
+        queue_due_next[i] = 1'b0;
         queue_entry_next[i*ENT_W+:ENT_W] = ins_entry_reg;
       end else begin
         queue_valid_next[i] = prev_valid[i];
+        queue_due_next[i] = prev_due[i];
         queue_entry_next[i*ENT_W+:ENT_W] = prev_entry[i*ENT_W+:ENT_W];
       end
     end
   end
 
   // Count accepted entries, the one in the insert register included
-  // An entry counts until the cycle of its apply, one cycle after it has left
-  // the queue, so the count reads as it did with the apply decided in its own cycle.
+  // An entry counts until the cycle of its apply, in which it leaves the queue.
   always @(*) begin
     if (cancel_all) begin
       count_next = {{(CNT_W - 1) {1'b0}}, accept};
     end else begin
-      count_next = count_reg - applying_reg + {{(CNT_W - 1) {1'b0}}, accept};
+      count_next = count_reg - leave_count + {{(CNT_W - 1) {1'b0}}, accept};
     end
   end
 
@@ -465,13 +480,13 @@ module lsbf_sequencer #(
       queue_valid_reg <= {DEPTH{1'b0}};
       ins_valid_reg   <= 1'b0;
       count_reg       <= {CNT_W{1'b0}};
-      applying_reg    <= {CNT_W{1'b0}};
+      queue_leave_reg <= {DEPTH{1'b0}};
       ctl_start_reg   <= 1'b0;
     end else begin
       queue_valid_reg <= cancel_all ? {DEPTH{1'b0}} : queue_valid_next;
       ins_valid_reg   <= accept;
       count_reg       <= count_next;
-      applying_reg    <= leave_count;
+      queue_leave_reg <= apply_open ? queue_due_next : {DEPTH{1'b0}};
       ctl_start_reg   <= ctl_rst_start;
     end
   end
@@ -509,12 +524,12 @@ module lsbf_sequencer #(
   reg [DEPTH-1:0] map_hit;
   reg [DEPTH-1:0] map_later;
 
-  // Find the last NCO load of each beam and the last map among the leaving
+  // Find the last NCO load of each beam and the last map among the due
   always @(*) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      map_hit[i] = leave[i] && queue_entry_reg[i*ENT_W+ENT_OP+OP_MAP];
+      map_hit[i] = due[i] && queue_entry_reg[i*ENT_W+ENT_OP+OP_MAP];
       for (p = 0; p < N_BEAM; p = p + 1) begin
-        nco_hit[i*N_BEAM+p] = leave[i] && queue_entry_reg[i*ENT_W+ENT_OP+OP_NCO] &&
+        nco_hit[i*N_BEAM+p] = due[i] && queue_entry_reg[i*ENT_W+ENT_OP+OP_NCO] &&
             (queue_entry_reg[i*ENT_W+ENT_BEAM+:BEAM_W] == p[BEAM_W-1:0]);
       end
     end
@@ -527,7 +542,7 @@ module lsbf_sequencer #(
     end
   end
 
-  // Combine the leaving entries in queue order
+  // Combine the due entries in queue order
   always @(*) begin
     apply_swap_comb     = {N_BEAM{1'b0}};
     apply_nco_comb      = {N_BEAM{1'b0}};
@@ -536,7 +551,7 @@ module lsbf_sequencer #(
     apply_map_comb      = 1'b0;
     apply_map_word_comb = {MAP_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
-      if (leave[i] && queue_entry_reg[i*ENT_W+ENT_OP+OP_SWAP]) begin
+      if (due[i] && queue_entry_reg[i*ENT_W+ENT_OP+OP_SWAP]) begin
         apply_swap_comb = apply_swap_comb | queue_entry_reg[i*ENT_W+ENT_ARG0+:N_BEAM];
       end
       apply_map_comb = apply_map_comb | map_hit[i];
@@ -555,6 +570,8 @@ module lsbf_sequencer #(
   end
 
   // Send the applies and the control reset's free from registers
+  // Only the apply flags are held while a load will be pending. The values
+  // beside them are read with the flags alone.
   always @(posedge clk) begin
     if (!rst_n) begin
       apply_swap_reg <= {N_BEAM{1'b0}};
@@ -562,9 +579,9 @@ module lsbf_sequencer #(
       apply_map_reg  <= 1'b0;
       ctl_free_reg   <= 1'b0;
     end else begin
-      apply_swap_reg <= apply_swap_comb;
-      apply_nco_reg  <= apply_nco_comb;
-      apply_map_reg  <= apply_map_comb;
+      apply_swap_reg <= apply_open ? apply_swap_comb : {N_BEAM{1'b0}};
+      apply_nco_reg  <= apply_open ? apply_nco_comb : {N_BEAM{1'b0}};
+      apply_map_reg  <= apply_open && apply_map_comb;
       ctl_free_reg   <= ctl_start_reg;
     end
   end
@@ -612,7 +629,7 @@ module lsbf_sequencer #(
   assign swap_cancel     = load_done ? queued_swaps : {N_BEAM{1'b0}};
   assign ctl_free        = ctl_free_reg;
   assign queue_count     = count_reg;
-  assign cancel_count    = count_reg - applying_reg;
+  assign cancel_count    = count_reg - leave_count;
   assign ev_cancel       = ev_cancel_reg;
   assign cancel_num      = cancel_num_reg;
 

@@ -801,7 +801,7 @@ bind lsbf_sequencer lsbf_seq_apply_sva #(
     .accept         (accept),
     .ins_valid_reg  (ins_valid_reg),
     .ins_entry_reg  (ins_entry_reg),
-    .queue_valid_reg(queue_valid_reg),
+    .queue_valid_reg(queue_valid_reg & ~queue_leave_reg),
     .queue_entry_reg(queue_entry_reg),
     .apply_swap     (apply_swap),
     .apply_nco      (apply_nco),

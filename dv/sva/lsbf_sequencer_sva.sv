@@ -39,6 +39,7 @@ module lsbf_sequencer_sva #(
     input logic                               ev_cancel,
     input logic [      `LSBF_QUEUE_CNT_W-1:0] cancel_num,
     input logic [      `LSBF_QUEUE_DEPTH-1:0] queue_valid_reg,
+    input logic [      `LSBF_QUEUE_DEPTH-1:0] queue_leave_reg,
     input logic [`LSBF_QUEUE_DEPTH*ENT_W-1:0] queue_entry_reg,
     input logic                               ins_valid_reg
 );
@@ -55,6 +56,8 @@ module lsbf_sequencer_sva #(
   logic [TS_W-1:0] slot_ts[DEPTH];
   logic [CNT_W-1:0] valid_count;
   logic [CNT_W-1:0] due_count;
+  logic [DEPTH-1:0] waiting;
+  logic [CNT_W-1:0] leave_count;
   logic blocked;
   logic any_apply;
   logic stale_take;
@@ -75,13 +78,18 @@ module lsbf_sequencer_sva #(
   assign load_next    = (frame_sync && load_arm && !load_pending) || (load_pending && !load_done);
 
   // Unpack the queue
+  // An entry marked to leave is still valid for one cycle but no longer waits.
+  assign waiting = queue_valid_reg & ~queue_leave_reg;
+
   always_comb begin
     valid_count = '0;
     due_count   = '0;
+    leave_count = '0;
     for (int i = 0; i < DEPTH; i++) begin
       slot_ts[i] = queue_entry_reg[i*ENT_W+:TS_W];
-      valid_count = valid_count + CNT_W'(queue_valid_reg[i]);
-      due_count   = due_count + CNT_W'(queue_valid_reg[i] && !load_next && !queue_cancel &&
+      valid_count = valid_count + CNT_W'(waiting[i]);
+      leave_count = leave_count + CNT_W'(queue_leave_reg[i]);
+      due_count   = due_count + CNT_W'(waiting[i] && !load_next && !queue_cancel &&
                                       slot_ts[i] == ts_now + TS_W'(APPLY_LEAD + 1));
     end
   end
@@ -130,6 +138,9 @@ module lsbf_sequencer_sva #(
   a_count_limit :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= CNT_W'(DEPTH));
 
+  a_leave_count :
+  assert property (@(posedge clk) disable iff (!rst_n) leave_count == applying_q);
+
   a_count_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       queue_count == valid_count + CNT_W'(ins_valid_reg) + applying_q);
@@ -176,13 +187,29 @@ module lsbf_sequencer_sva #(
       (req_ready != '0) && queue_count != CNT_W'(DEPTH) |=> rsp_reason != `LSBF_REASON_FULL);
 
   // Holds while the time base stays clear of the 64-bit wrap
-  a_head_not_late :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !load_pending && queue_valid_reg[0] |->
-      {1'b0, slot_ts[0]} >= {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD + 1));
+  generate
+    for (genvar i = 0; i < DEPTH; i++) begin : g_waiting
+      a_waiting_not_late :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !load_pending && waiting[i] |->
+          {1'b0, slot_ts[i]} >= {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD + 1));
+
+      a_leave_valid :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          queue_leave_reg[i] |-> queue_valid_reg[i]);
+
+      a_leave_due_before :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          queue_leave_reg[i] |-> !load_pending && slot_ts[i] == ts_now + TS_W'(APPLY_LEAD));
+    end
+  endgenerate
 
   generate
     for (genvar i = 0; i + 1 < DEPTH; i++) begin : g_sorted
+      a_leave_at_head :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          queue_leave_reg[i+1] |-> queue_leave_reg[i]);
+
       a_packed :
       assert property (@(posedge clk) disable iff (!rst_n)
           queue_valid_reg[i+1] |-> queue_valid_reg[i]);
@@ -239,9 +266,8 @@ module lsbf_sequencer_sva #(
       f_count_limit : assert (queue_count <= CNT_W'(DEPTH));
       f_count_matches : assert (queue_count == valid_count + CNT_W'(ins_valid_reg) + applying_q);
       f_no_apply_pending : assert (!load_pending || !any_apply);
-      f_head_not_late :
-      assert (load_pending || !queue_valid_reg[0] ||
-              {1'b0, slot_ts[0]} >= {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD + 1));
+      f_leave_valid : assert ((queue_leave_reg & ~queue_valid_reg) == '0);
+      f_leave_count : assert (leave_count == applying_q);
     end
     if (rst_n && past_valid_q) begin
       f_rsp_follows : assert (rsp_valid == (req_ready_q != '0));
@@ -255,9 +281,23 @@ module lsbf_sequencer_sva #(
   end
 
   generate
+    for (genvar i = 0; i < DEPTH; i++) begin : g_formal_waiting
+      always_ff @(posedge clk) begin
+        if (rst_n) begin
+          f_waiting_not_late :
+          assert (load_pending || !waiting[i] ||
+                  {1'b0, slot_ts[i]} >= {1'b0, ts_now} + (TS_W + 1)'(APPLY_LEAD + 1));
+          f_leave_due_before :
+          assert (!queue_leave_reg[i] ||
+                  (!load_pending && slot_ts[i] == ts_now + TS_W'(APPLY_LEAD)));
+        end
+      end
+    end
+
     for (genvar i = 0; i + 1 < DEPTH; i++) begin : g_formal_sorted
       always_ff @(posedge clk) begin
         if (rst_n) begin
+          f_leave_at_head : assert (!queue_leave_reg[i+1] || queue_leave_reg[i]);
           f_sorted :
           assert (!queue_valid_reg[i+1] || (queue_valid_reg[i] && slot_ts[i] <= slot_ts[i+1]));
         end
@@ -304,6 +344,7 @@ bind lsbf_sequencer lsbf_sequencer_sva #(
     .ev_cancel      (ev_cancel),
     .cancel_num     (cancel_num),
     .queue_valid_reg(queue_valid_reg),
+    .queue_leave_reg(queue_leave_reg),
     .queue_entry_reg(queue_entry_reg),
     .ins_valid_reg  (ins_valid_reg)
 );
