@@ -355,6 +355,11 @@ state is outside the control-plane reset and sees only ``ctl_free``. The
 queue count still includes an entry in its apply cycle, so ``SEQ_STATUS``
 and the full judgement read as they did with a combinational apply.
 
+A decided entry is marked in the queue in cycle ``x - 1`` and leaves it in
+cycle ``x``, so the frame sync gates only the marks and the apply flags and
+never the queue shift. An entry held because a load will be pending is not
+marked. It stays queued and is cancelled in the load cycle.
+
 Copies of now
 -------------
 
