@@ -358,10 +358,23 @@ module lsbf_tracker #(
   reg [DTW-1:0] dt_loop_reg;
   reg [DTW-1:0] dt_geo_reg;
 
+  // Copy the acquisition settings
+  // The judgement reads these local copies rather than the register block's
+  // fields, which sit too far away for the shift and compare that follow.
+  reg [`LSBF_TRK_ACQ_SHIFT_W-1:0] acq_shift_reg;
+  reg [GW-1:0] acq_thresh_reg;
+  reg [GW-1:0] exit_thresh_reg;
+
+  always @(posedge clk) begin
+    acq_shift_reg   <= cfg_acq_shift;
+    acq_thresh_reg  <= cfg_acq_thresh;
+    exit_thresh_reg <= cfg_exit_thresh;
+  end
+
   // Judge the measurement
   wire [AW-1:0] acq_sum_next = job_acq_sum_reg + {{(AW - FW) {job_resid_reg[FW-1]}}, job_resid_reg};
   wire [NW-1:0] acq_n_next = job_acq_n_reg + 1'b1;
-  wire [NW:0] acq_len = {{NW{1'b0}}, 1'b1} << cfg_acq_shift;
+  wire [NW:0] acq_len = {{NW{1'b0}}, 1'b1} << acq_shift_reg;
   wire in_acq = job_mode_reg == `LSBF_TRK_MODE_ACQ;
   wire in_track = job_mode_reg == `LSBF_TRK_MODE_TRACK;
   wire valid_meas = job_meas_reg && job_detect_reg;
@@ -391,7 +404,7 @@ module lsbf_tracker #(
   end
 
   // Average the acquisition sum
-  wire [AW-1:0] acq_mean = $signed(acq_sum_new_reg) >>> cfg_acq_shift;
+  wire [AW-1:0] acq_mean = $signed(acq_sum_new_reg) >>> acq_shift_reg;
   wire [AW-1:0] acq_mag = acq_mean[AW-1] ? -acq_mean : acq_mean;
   reg [FW-1:0] acq_mean_reg;
   reg acq_lock_reg;
@@ -400,9 +413,9 @@ module lsbf_tracker #(
   always @(posedge clk) begin
     if (step_reg == ST_MUL_L) begin
       acq_mean_reg <= acq_mean[FW-1:0];
-      acq_lock_reg <= acq_mag <= {{(AW - GW) {1'b0}}, cfg_acq_thresh};
+      acq_lock_reg <= acq_mag <= {{(AW - GW) {1'b0}}, acq_thresh_reg};
       acq_exit_reg <= acq_full_reg && !acq_mode_reg &&
-          acq_mag > {{(AW - GW) {1'b0}}, cfg_exit_thresh};
+          acq_mag > {{(AW - GW) {1'b0}}, exit_thresh_reg};
     end
   end
 
