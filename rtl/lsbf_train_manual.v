@@ -36,6 +36,11 @@ module lsbf_train_manual #(
   reg [SLOT_W-1:0] slot_reg;
   reg [N_BEAM-1:0] pick;
   reg [1:0] pick_beam;
+  reg [N_BEAM-1:0] en_reg;
+  reg [OFFSET_W*N_BEAM-1:0] offset_all_reg;
+  reg [OFFSET_W-1:0] offset_reg;
+  reg [1:0] first_beam;
+  reg [1:0] second_beam;
   integer i;
 
   wire stop = ctrl_auto || ctl_rst;
@@ -53,26 +58,49 @@ module lsbf_train_manual #(
     end
   end
 
+  // Copy the training settings
+  always @(posedge clk) begin
+    en_reg         <= cfg_train_en;
+    offset_all_reg <= cfg_train_offset;
+  end
+
+  // Find the first beam of a boundary and the one after the pick
+  always @(*) begin
+    first_beam  = 2'd0;
+    second_beam = 2'd0;
+    for (i = N_BEAM - 1; i >= 0; i = i - 1) begin
+      if (en_reg[i]) begin
+        first_beam = i[1:0];
+      end
+      if (pend_reg[i] && !pick[i]) begin
+        second_beam = i[1:0];
+      end
+    end
+  end
+
   // Add the offset to the low half and pick the high half by its carry
-  // The boundary's high half plus one is formed beside the low add, so the
-  // 64-bit sum costs a 32-bit add after the beam is picked.
+  // The offset of the next beam is chosen a cycle ahead into offset_reg, and the
+  // boundary's high half plus one is formed beside the low add, so the 64-bit
+  // sum costs only a 32-bit add from registers.
   localparam HALF = TS_W / 2;
 
-  wire [OFFSET_W-1:0] offset = cfg_train_offset[pick_beam*OFFSET_W+:OFFSET_W];
-  wire [HALF:0] start_low = {1'b0, base_reg[HALF-1:0]} + {1'b0, offset};
+  wire [HALF:0] start_low = {1'b0, base_reg[HALF-1:0]} + {1'b0, offset_reg};
   wire [HALF-1:0] base_high_next = base_reg[TS_W-1:HALF] + 1'b1;
   wire [HALF-1:0] start_high = start_low[HALF] ? base_high_next : base_reg[TS_W-1:HALF];
 
   // Note the windows of each boundary
   always @(posedge clk) begin
     if (!rst_n || stop) begin
-      pend_reg <= {N_BEAM{1'b0}};
-      base_reg <= {TS_W{1'b0}};
+      pend_reg   <= {N_BEAM{1'b0}};
+      base_reg   <= {TS_W{1'b0}};
+      offset_reg <= {OFFSET_W{1'b0}};
     end else if (frame_boundary) begin
-      pend_reg <= cfg_train_en;
-      base_reg <= frame_last;
+      pend_reg   <= en_reg;
+      base_reg   <= frame_last;
+      offset_reg <= offset_all_reg[first_beam*OFFSET_W+:OFFSET_W];
     end else if (load) begin
-      pend_reg <= pend_reg & ~pick;
+      pend_reg   <= pend_reg & ~pick;
+      offset_reg <= offset_all_reg[second_beam*OFFSET_W+:OFFSET_W];
     end
   end
 
