@@ -150,6 +150,7 @@ module lsbf_coef_gen #(
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
   reg [5:0] step_reg;
+  reg vec_second_reg;
   reg [1:0] run_beam_reg;
   reg run_train_reg;
   reg run_steer_reg;
@@ -522,7 +523,7 @@ module lsbf_coef_gen #(
       .sum_at_mul    (sum_at_mul),
       .combine       (state_reg == S_COMBINE),
       .measure       (state_reg == S_LOD),
-      .vec_second    (step_reg == 6'd1),
+      .vec_second    (vec_second_reg),
       .arg_take      (state_reg == S_VECTOR && step_reg == ITER + 1),
       .mag_take      (state_reg == S_VECTOR && step_reg == ITER + 2),
       .exp_take      (state_reg == S_ROTATE && step_reg == 6'd2),
@@ -618,11 +619,13 @@ module lsbf_coef_gen #(
     if (!rst_n || ctl_rst) begin
       state_reg <= S_IDLE;
       step_reg <= 6'd0;
+      vec_second_reg <= 1'b0;
       issue_elem_reg <= 5'd0;
       issue_tap_reg <= 3'd0;
     end else begin
       state_reg <= state_next;
-      step_reg  <= (state_next != state_reg) ? 6'd0 : step_reg + 1'b1;
+      step_reg <= (state_next != state_reg) ? 6'd0 : step_reg + 1'b1;
+      vec_second_reg <= (state_next == state_reg) && (step_reg == 6'd0);
       if (!issuing || abort) begin
         issue_elem_reg <= 5'd0;
         issue_tap_reg  <= 3'd0;
