@@ -126,15 +126,49 @@ module lsbf_regs_coef #(
 
   wire shadow_open = wr_bank_reg != master && state == `LSBF_SHADOW_FREE && !held;
 
+  // Send an accepted write to the bank from registers
+  // The bank takes the word a cycle after its judgement, in the cycle BVALID
+  // rises, so the hold and state never reach the bank's thousands of word
+  // enables. A generator run that takes the shadow in that cycle writes its
+  // first word many cycles later and overwrites it.
+  reg                          bank_wr_en_reg;
+  reg                          bank_wr_bank_reg;
+  reg  [ `LSBF_BEAM_IDX_W-1:0] bank_wr_beam_reg;
+  reg  [ `LSBF_ELEM_IDX_W-1:0] bank_wr_elem_reg;
+  reg  [  `LSBF_TAP_IDX_W-1:0] bank_wr_tap_reg;
+  reg                          bank_wr_q_reg;
+  reg  [     `LSBF_COEF_W-1:0] bank_wr_data_reg;
+  reg  [`LSBF_COEF_STRB_W-1:0] bank_wr_strb_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_wr_en_reg <= 1'b0;
+    end else begin
+      bank_wr_en_reg <= wr_go_reg && shadow_open && |wr_strb_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_go_reg) begin
+      bank_wr_bank_reg <= wr_bank_reg;
+      bank_wr_beam_reg <= wr_beam_reg;
+      bank_wr_elem_reg <= wr_elem_reg;
+      bank_wr_tap_reg  <= wr_tap_reg;
+      bank_wr_q_reg    <= wr_q_reg;
+      bank_wr_data_reg <= wr_data_reg;
+      bank_wr_strb_reg <= wr_strb_reg;
+    end
+  end
+
   assign wr_refused   = wr_go_reg && !shadow_open;
-  assign coef_wr_en   = wr_go_reg && shadow_open && |wr_strb_reg;
-  assign coef_wr_bank = wr_bank_reg;
-  assign coef_wr_beam = wr_beam_reg;
-  assign coef_wr_elem = wr_elem_reg;
-  assign coef_wr_tap  = wr_tap_reg;
-  assign coef_wr_q    = wr_q_reg;
-  assign coef_wr_data = wr_data_reg;
-  assign coef_wr_strb = wr_strb_reg;
+  assign coef_wr_en   = bank_wr_en_reg;
+  assign coef_wr_bank = bank_wr_bank_reg;
+  assign coef_wr_beam = bank_wr_beam_reg;
+  assign coef_wr_elem = bank_wr_elem_reg;
+  assign coef_wr_tap  = bank_wr_tap_reg;
+  assign coef_wr_q    = bank_wr_q_reg;
+  assign coef_wr_data = bank_wr_data_reg;
+  assign coef_wr_strb = bank_wr_strb_reg;
 
   assign coef_rd_en   = rd_en_reg;
   assign coef_rd_bank = rd_bank_reg;

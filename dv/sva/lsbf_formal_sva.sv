@@ -484,13 +484,20 @@ module lsbf_shadow_owner_sva #(
   logic [N_BEAM-1:0] held_ready;
   logic [N_BEAM-1:0] held_free_q;
   logic [N_BEAM-1:0] gen_ready_q;
+  logic [N_BEAM-1:0] master_q;
+  logic [N_BEAM-1:0] free_q;
+  logic [N_BEAM-1:0] hold_q;
 
   // Judge each beam's writers against its shadow state and the generator's hold
+  // A software coefficient reaches the bank a cycle after its judgement, so it is
+  // judged against the state and hold of that cycle, and no generator word may
+  // land on the same beam in the cycle it is written.
   always_comb begin
     for (int b = 0; b < N_BEAM; b++) begin
       shadow_free[b] = shadow_state[b*SHADOW_W+:SHADOW_W] == `LSBF_SHADOW_FREE;
       sw_coef_ok[b] = !(coef_wr_en && coef_wr_beam == 2'(b)) ||
-          (coef_wr_bank != master_sel[b] && shadow_free[b] && !gen_hold[b]);
+          (coef_wr_bank != master_q[b] && free_q[b] && !hold_q[b] &&
+           !(gen_wr_en && gen_wr_beam == 2'(b)));
       sw_shift_ok[b] = !(shift_wr_en && shift_wr_beam == 2'(b)) ||
           (shift_wr_bank != master_sel[b] && shadow_free[b] && !gen_hold[b]);
       gen_ok[b] = !(gen_wr_en && gen_wr_beam == 2'(b)) || (shadow_free[b] && gen_busy[b]);
@@ -498,10 +505,13 @@ module lsbf_shadow_owner_sva #(
     end
   end
 
-  // Keep the cycle before for the ready marks refused during a hold
+  // Keep the cycle before for the ready marks refused during a hold and the coefficient writes
   always_ff @(posedge clk) begin
     held_free_q <= {N_BEAM{rst_n}} & gen_hold & shadow_free;
     gen_ready_q <= gen_ready;
+    master_q    <= master_sel;
+    free_q      <= shadow_free;
+    hold_q      <= gen_hold;
   end
 
 `ifdef FORMAL
