@@ -22,6 +22,10 @@ module lsbf_ho_decide (
   localparam VW = `LSBF_HO_VEL_W;
   localparam VC_W = `LSBF_DATA_W - `LSBF_HO_VEL_SHIFT;
   localparam DXP_W = UW + RW + 1;
+  localparam RANGE_LO_W = RW / 2;
+  localparam RANGE_HI_W = RW - RANGE_LO_W;
+  localparam DX_LO_W = UW + RANGE_LO_W + 1;
+  localparam DX_HI_W = UW + RANGE_HI_W + 1;
   localparam VP_W = VW + DTW + 1;
   localparam ADV_W = VP_W + 11;
   localparam CMP_W = 40;
@@ -33,18 +37,19 @@ module lsbf_ho_decide (
   localparam signed [VC_W-1:0] VEL_MIN = -(1 << (VW - 1));
   localparam [`LSBF_RANGE_W-RS-1:0] RANGE_MAX = (1 << RW) - 1;
 
-  reg [      2:0] valid_reg;
+  reg [        2:0] valid_reg;
 
-  reg [   RW-1:0] range_reg;
-  reg [   UW-1:0] u_reg;
-  reg [   VW-1:0] vel_reg;
-  reg [  DTW-1:0] lead_reg;
+  reg [     RW-1:0] range_reg;
+  reg [     UW-1:0] u_reg;
+  reg [     VW-1:0] vel_reg;
+  reg [    DTW-1:0] lead_reg;
 
-  reg [DXP_W-1:0] dx_prod_reg;
-  reg [ VP_W-1:0] vel_prod_reg;
-  reg [ADV_W-1:0] adv_prod_reg;
-  reg [CMP_W-1:0] dx_reg;
-  reg             past_reg;
+  reg [DX_LO_W-1:0] dx_lo_reg;
+  reg [DX_HI_W-1:0] dx_hi_reg;
+  reg [   VP_W-1:0] vel_prod_reg;
+  reg [  ADV_W-1:0] adv_prod_reg;
+  reg [  CMP_W-1:0] dx_reg;
+  reg               past_reg;
 
   // Clamp the range, given in 2^-6 m so the multiply stays at 16 by 17 bits
   always @(posedge clk) begin
@@ -62,18 +67,28 @@ module lsbf_ho_decide (
     end
   end
 
-  // Multiply direction by range and velocity by lead
+  // Multiply direction by each half of the range and velocity by lead
+  // The direction product is split because a full 16 by 17 multiply missed
+  // the clock; its halves are summed in the next stage beside the advance.
   always @(posedge clk) begin
-    dx_prod_reg  <= $signed(u_reg) * $signed({1'b0, range_reg});
+    dx_lo_reg    <= $signed(u_reg) * $signed({1'b0, range_reg[RANGE_LO_W-1:0]});
+    dx_hi_reg    <= $signed(u_reg) * $signed({1'b0, range_reg[RW-1:RANGE_LO_W]});
     vel_prod_reg <= $signed(vel_reg) * $signed({1'b0, lead_reg});
   end
+
+  // Join the direction product halves
+  wire [DXP_W-1:0] dx_hi_ext = {
+    {(DXP_W - DX_HI_W - RANGE_LO_W) {dx_hi_reg[DX_HI_W-1]}}, dx_hi_reg, {RANGE_LO_W{1'b0}}
+  };
+  wire [DXP_W-1:0] dx_lo_ext = {{(DXP_W - DX_LO_W) {dx_lo_reg[DX_LO_W-1]}}, dx_lo_reg};
+  wire [DXP_W-1:0] dx_prod = dx_hi_ext + dx_lo_ext;
 
   // Scale both to 2^-10 m
   // The advance constant 687 / 2^32 stands for 2^6 x 2.5 ns, the velocity being
   // in 2^-4 m/s and the advance in 2^-10 m, one sample at 400 MHz.
   always @(posedge clk) begin
     adv_prod_reg <= $signed(vel_prod_reg) * ADV_MUL;
-    dx_reg <= {{(CMP_W - DXP_W + DX_SHIFT) {dx_prod_reg[DXP_W-1]}}, dx_prod_reg[DXP_W-1:DX_SHIFT]};
+    dx_reg <= {{(CMP_W - DXP_W + DX_SHIFT) {dx_prod[DXP_W-1]}}, dx_prod[DXP_W-1:DX_SHIFT]};
   end
 
   // Compare the distance past the mast with the margin
