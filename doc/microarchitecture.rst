@@ -88,7 +88,8 @@ Units
    * - ``lsbf_cmul_parts``
      - the eight half-width partial products of a complex multiplier,
        ``b`` recoded into radix-4 Booth digits before its register, and
-       with ``A_COPIES`` set a copy of ``a`` registered for each product
+       with ``A_COPIES`` set a copy of ``a`` registered for each product, and
+       with ``SAVED`` set each product registered as a sum and a carry word
    * - ``lsbf_cmul_copies``
      - pipelined complex multiplier that takes ``a`` and ``b`` in one cycle
        and registers a copy of ``a`` and the digits of ``b`` for each real
@@ -147,6 +148,15 @@ straight from the register block. The copies carry the ``keep`` attribute so
 that synthesis does not merge them. A new ``GAIN`` or ``TX_CAL`` value still
 reaches every sample that the static-setting rule of the interface
 specification names.
+
+The receive derotators set ``SAVED`` on their multipliers. Each real product
+is then reduced to a sum word and a carry word at the full output width, and
+these are registered instead of the two half products. The carry-propagate
+add moves into the stage that joins the four products, which adds four words
+as before. The derotators multiply 18-bit samples by 18-bit sin and cos
+values, and their lower half products missed the clock in the timing of the
+whole chip. The output bits and the latency are the same
+with and without ``SAVED``.
 
 The coefficient products of the combiner and the spreader, the transmit
 pre-rotation, the transmit calibration, the receive derotators and the ingest

@@ -3,7 +3,8 @@
 module lsbf_cmul_copies #(
     parameter A_W    = 16,
     parameter B_W    = 18,
-    parameter STAGES = 3
+    parameter STAGES = 3,
+    parameter SAVED  = 0
 ) (
     input  wire             clk,
     input  wire [  A_W-1:0] a_re,
@@ -25,7 +26,8 @@ module lsbf_cmul_copies #(
   lsbf_cmul_parts #(
       .A_W     (A_W),
       .B_W     (B_W),
-      .A_COPIES(1)
+      .A_COPIES(1),
+      .SAVED   (SAVED)
   ) u_parts (
       .clk     (clk),
       .a_re    (a_re),

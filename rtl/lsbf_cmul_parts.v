@@ -3,7 +3,8 @@
 module lsbf_cmul_parts #(
     parameter A_W      = 16,
     parameter B_W      = 18,
-    parameter A_COPIES = 0
+    parameter A_COPIES = 0,
+    parameter SAVED    = 0
 ) (
     input  wire                   clk,
     input  wire [        A_W-1:0] a_re,
@@ -38,6 +39,7 @@ module lsbf_cmul_parts #(
   localparam HI_KEPT_W = 3 * HI_DIGITS - 1 + HI_TOP_TWO;
   localparam LO_KEPT_W = 3 * LO_DIGITS - 2 + LO_TOP_TWO;
   localparam LO_LOW_W = 3 * (LO_DIGITS - 1);
+  localparam N_ROW = HI_DIGITS + LO_DIGITS + 2;
 
   // Real products, bit 1 naming the imaginary part of a and bit 0 that of b
   localparam RR = 0;
@@ -101,8 +103,12 @@ module lsbf_cmul_parts #(
   wire [N_PRODUCT*HI_PROD_W-1:0] hi_sums;
   wire [N_PRODUCT*LO_PROD_W-1:0] lo_sums;
 
+  wire [N_PRODUCT*OUT_W-1:0] saved_sums;
+  wire [N_PRODUCT*OUT_W-1:0] saved_carries;
+
   genvar product;
   genvar digit;
+  genvar row_index;
   generate
     for (product = 0; product < N_PRODUCT; product = product + 1) begin : g_product
       wire [A_W-1:0] a;
@@ -189,6 +195,50 @@ module lsbf_cmul_parts #(
 
       assign hi_sums[product*HI_PROD_W+:HI_PROD_W] = hi_sum;
       assign lo_sums[product*LO_PROD_W+:LO_PROD_W] = lo_sum;
+
+      // Reduce the rows of both halves to a sum and a carry word
+      if (SAVED == 1) begin : g_saved
+        wire [OUT_W*N_ROW-1:0] rows;
+        reg  [      OUT_W-1:0] saved_sum;
+        reg  [      OUT_W-1:0] saved_carry;
+        reg  [      OUT_W-1:0] saved_row;
+
+        for (row_index = 0; row_index <= HI_DIGITS; row_index = row_index + 1) begin : g_hi_wide
+          wire [HI_PROD_W-1:0] narrow = hi_rows[row_index*HI_PROD_W+:HI_PROD_W];
+          wire sign = (row_index < HI_DIGITS) ? narrow[HI_PROD_W-1] : 1'b0;
+
+          assign rows[row_index*OUT_W+:OUT_W] = {
+            {(OUT_W - HI_PROD_W - LO_W) {sign}}, narrow, {LO_W{1'b0}}
+          };
+        end
+
+        for (row_index = 0; row_index <= LO_DIGITS; row_index = row_index + 1) begin : g_lo_wide
+          wire [LO_PROD_W-1:0] narrow = lo_rows[row_index*LO_PROD_W+:LO_PROD_W];
+          wire sign = (row_index < LO_DIGITS) ? narrow[LO_PROD_W-1] : 1'b0;
+
+          assign rows[(HI_DIGITS+1+row_index)*OUT_W+:OUT_W] = {
+            {(OUT_W - LO_PROD_W) {sign}}, narrow
+          };
+        end
+
+        always @* begin
+          saved_sum   = rows[0+:OUT_W];
+          saved_carry = rows[OUT_W+:OUT_W];
+          for (row = 2; row < N_ROW; row = row + 1) begin
+            saved_row = rows[row*OUT_W+:OUT_W];
+            {saved_sum, saved_carry} = {
+              saved_sum ^ saved_carry ^ saved_row,
+              ((saved_sum & saved_carry) | (saved_sum & saved_row) | (saved_carry & saved_row)) << 1
+            };
+          end
+        end
+
+        assign saved_sums[product*OUT_W+:OUT_W] = saved_sum;
+        assign saved_carries[product*OUT_W+:OUT_W] = saved_carry;
+      end else begin : g_halves
+        assign saved_sums[product*OUT_W+:OUT_W] = {OUT_W{1'b0}};
+        assign saved_carries[product*OUT_W+:OUT_W] = {OUT_W{1'b0}};
+      end
     end
   endgenerate
 
@@ -230,8 +280,34 @@ module lsbf_cmul_parts #(
   wire [OUT_W-1:0] ri_lo_ext = {{(OUT_W - LO_PROD_W) {ri_lo_reg[LO_PROD_W-1]}}, ri_lo_reg};
   wire [OUT_W-1:0] ir_lo_ext = {{(OUT_W - LO_PROD_W) {ir_lo_reg[LO_PROD_W-1]}}, ir_lo_reg};
 
+  // Register each product as a sum and a carry word
+  // The carry-propagate add then moves into the adder that joins the
+  // products. Synthesis drops the half product registers, which drive nothing.
+  reg [OUT_W-1:0] rr_sum_reg;
+  reg [OUT_W-1:0] rr_carry_reg;
+  reg [OUT_W-1:0] ii_sum_reg;
+  reg [OUT_W-1:0] ii_carry_reg;
+  reg [OUT_W-1:0] ri_sum_reg;
+  reg [OUT_W-1:0] ri_carry_reg;
+  reg [OUT_W-1:0] ir_sum_reg;
+  reg [OUT_W-1:0] ir_carry_reg;
+
+  always @(posedge clk) begin
+    rr_sum_reg   <= saved_sums[RR*OUT_W+:OUT_W];
+    rr_carry_reg <= saved_carries[RR*OUT_W+:OUT_W];
+    ii_sum_reg   <= saved_sums[II*OUT_W+:OUT_W];
+    ii_carry_reg <= saved_carries[II*OUT_W+:OUT_W];
+    ri_sum_reg   <= saved_sums[RI*OUT_W+:OUT_W];
+    ri_carry_reg <= saved_carries[RI*OUT_W+:OUT_W];
+    ir_sum_reg   <= saved_sums[IR*OUT_W+:OUT_W];
+    ir_carry_reg <= saved_carries[IR*OUT_W+:OUT_W];
+  end
+
   // The real part is the first pair less the second, the imaginary part the sum of all four
-  assign re_parts = {ii_lo_ext, ii_hi_ext, rr_lo_ext, rr_hi_ext};
-  assign im_parts = {ir_lo_ext, ir_hi_ext, ri_lo_ext, ri_hi_ext};
+  // With SAVED set a pair is the sum and carry word of one product.
+  assign re_parts = (SAVED == 1) ? {ii_carry_reg, ii_sum_reg, rr_carry_reg, rr_sum_reg} :
+      {ii_lo_ext, ii_hi_ext, rr_lo_ext, rr_hi_ext};
+  assign im_parts = (SAVED == 1) ? {ir_carry_reg, ir_sum_reg, ri_carry_reg, ri_sum_reg} :
+      {ir_lo_ext, ir_hi_ext, ri_lo_ext, ri_hi_ext};
 
 endmodule

@@ -98,10 +98,13 @@ module lsbf_rotator #(
       // Multiply by the conjugate of (cos, sin), the operands registered next to each product
       // The multiplier forms a*b, so I and Q of z are swapped on the way in
       // and out: (zq + j zi)(C + j S) = (zq C - zi S) + j (zi C + zq S).
+      // The products are registered in carry-save form because the lower
+      // half product's carry-propagate add missed the clock in full-chip timing.
       lsbf_cmul_copies #(
           .A_W   (IN_W),
           .B_W   (SINCOS_W),
-          .STAGES(3)
+          .STAGES(3),
+          .SAVED (1)
       ) u_cmul (
           .clk (clk),
           .a_re(in_data[b*IN_CPLX_W+IN_W+:IN_W]),
