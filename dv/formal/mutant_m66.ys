@@ -1,14 +1,14 @@
-# Equivalence of the generator's request stage with the deliberate fault m66, at four elements and one beam
+# Equivalence of the generator's request stage with the deliberate fault m66, at one beam
 # make mutants lays out the folder: gold/ holds the RTL, rtl/ the faulty copy
 
 # Read both designs
 read_verilog -sv -Igold gold/lsbf_coef_gen_req.v
-chparam -set N_ELEM 4 -set N_BEAM 1 lsbf_coef_gen_req
+chparam -set N_BEAM 1 lsbf_coef_gen_req
 prep -flatten -top lsbf_coef_gen_req
 rename lsbf_coef_gen_req gold
 design -stash gold
 read_verilog -sv -Irtl rtl/lsbf_coef_gen_req.v
-chparam -set N_ELEM 4 -set N_BEAM 1 lsbf_coef_gen_req
+chparam -set N_BEAM 1 lsbf_coef_gen_req
 prep -flatten -top lsbf_coef_gen_req
 rename lsbf_coef_gen_req gate
 design -stash gate
