@@ -62,19 +62,15 @@ Targets not met
      - Best figure
    * - 400 MHz at the slow corner in synthesis of the default build
        (``make synth``)
-     - The stitched netlist misses by 543.8 ps with ideal clocks, and 2,953
-       of 586,119 endpoints fail (272,631 ps of negative slack in all). The
-       figures are from the RTL after the timing fixes of the replayed
-       CORDIC step, the correlator multipliers and the coefficient
-       products. Every unit meets 2,500 ps in its own run. In the stitched
-       netlist, whose wires are estimated over the whole design, paths
-       inside the rotator, ingest, time base, handover and manual training
-       timer miss as well. The first attempt
-       synthesized the whole design in one run and ran out of memory, the
-       second synthesized each unit on its own and timed the stitched
-       netlist (Synthesis timing, below). Most failing paths cross a unit
-       port with logic on both sides, so the fix is a register at one of
-       those ports. The failing paths, worst first, by register word:
+     - Missed by 69.9 ps after two attempts on the reworked unit
+       boundaries, with 37 of 589,035 endpoints failing (2,194.9 ps of
+       negative slack in all), ideal clocks. The first release missed by
+       543.8 ps with 2,953 endpoints failing. The first attempt on the
+       reworked boundaries missed by 337.5 ps with 10,228 endpoints failing,
+       most of them the coefficient words written from the software window
+       through the generator's shadow hold, and the second attempt followed
+       the fixes of those paths. Every unit meets 2,500 ps in its own run.
+       The failing paths of the second attempt:
 
        .. list-table::
           :header-rows: 1
@@ -82,106 +78,31 @@ Targets not met
           * - Slack (ps)
             - Endpoints
             - Path
-          * - -543.8
-            - 88
-            - ``u_regs/u_glb.ctrl_reg[*]`` to ``u_correlator/g_lane[*].u_lane.start_tag_reg[*]``
-          * - -439.2
-            - 276
-            - ``u_coef_gen/state_reg[*]`` to ``u_coef_bank/group_reg[*]``
-          * - -397.7
-            - 35
-            - ``u_timebase/now_reg[*]`` to ``u_timebase/frame_next_reg[*]``
-          * - -391.0
-            - 2
-            - ``u_timebase/now_reg[*]`` to ``u_handover/u_window.tq_state_reg[*]``
-          * - -355.8
-            - 1
-            - ``u_timebase/now_reg[*]`` to ``u_handover/ev_skip_reg``
-          * - -352.1
-            - 16
-            - ``u_coef_gen/state_reg[*]`` to ``u_coef_bank/rd_group_hit_reg[*]``
-          * - -346.0
+          * - -69.9
             - 32
-            - ``u_timebase/now_reg[*]`` to ``u_axil/rdata_reg[*]``
-          * - -217.2
-            - 16
-            - ``u_regs/u_glb.rst_run_reg[*]`` to ``u_axil/req_addr_reg[*]``
-          * - -212.9
-            - 32
-            - ``u_regs/u_glb.rst_run_reg[*]`` to ``u_axil/req_wdata_reg[*]``
-          * - -208.0
+            - ``u_regs/u_glb.rst_run_reg[*]`` to ``u_regs/win_rd_data_reg[*]``,
+              through the geometry predictor's window acknowledge and read
+              data, which are formed from its reset without a register
+          * - -23.7
+            - 1
+            - ``u_train_manual/base_reg[*]`` to ``u_train_manual/start_reg[*]``
+          * - -8.3
             - 4
-            - ``u_regs/u_glb.rst_run_reg[*]`` to ``u_axil/req_wstrb_reg[*]``
-          * - -178.7
-            - 4
-            - ``u_timebase/now_reg[*]`` to ``u_sequencer/count_reg[*]``
-          * - -177.4
-            - 5
-            - ``u_timebase/load_done_reg`` to ``u_tracker/t_geo_reg[*]``
-          * - -170.5
-            - 8
-            - ``u_timebase/now_reg[*]`` to ``u_sequencer/now_apply_reg[*]``
-          * - -150.4
-            - 2,142
-            - ``u_coef_gen/state_reg[*]`` to ``u_coef_bank/g_word[*].word_reg[*]``
-          * - -130.1
-            - 11
-            - ``u_timebase/load_done_reg`` to ``u_tracker/t_int_reg[*]``
-          * - -116.2
-            - 32
-            - ``u_axil/req_addr_reg[*]`` to ``u_regs_ho/acq_reg[*]``
-          * - -92.3
-            - 17
-            - ``u_rotator/g_beam[*].u_cmul.g_product[*].b_reg[*]`` to ``u_rotator/g_beam[*].u_cmul.g_product[*].hi_reg[*]``
-          * - -84.9
-            - 1
-            - ``u_timebase/now_reg[*]`` to ``u_axil/bresp_reg[*]``
-          * - -84.9
-            - 1
-            - ``u_timebase/now_reg[*]`` to ``u_axil/rresp_reg[*]``
-          * - -83.2
-            - 19
-            - ``u_rotator/g_beam[*].u_cmul.g_product[*].b_reg[*]`` to ``u_rotator/g_beam[*].u_cmul.g_product[*].lo_reg[*]``
-          * - -81.4
-            - 21
-            - ``u_ingest/g_lane[*].u_lane.u_cmul.g_product[*].b_reg[*]`` to ``u_ingest/g_lane[*].u_lane.u_cmul.g_product[*].lo_reg[*]``
-          * - -72.0
-            - 13
-            - ``u_ingest/g_lane[*].u_lane.u_cmul.g_product[*].b_reg[*]`` to ``u_ingest/g_lane[*].u_lane.u_cmul.g_product[*].hi_reg[*]``
-          * - -71.3
-            - 133
-            - ``u_timebase/now_reg[*]`` to ``u_sequencer/ins_entry_reg[*]``
-          * - -66.7
-            - 5
-            - ``u_train_manual/pend_reg[*]`` to ``u_train_manual/start_reg[*]``
-          * - -62.2
-            - 14
-            - ``u_axil/req_addr_reg[*]`` to ``u_regs_ho/trk_cfg_reg[*]``
-          * - -41.4
-            - 3
-            - ``u_handover/rq_ts_reg[*]`` to ``u_handover/rq_ts_early_reg[*]``
-          * - -37.8
-            - 15
-            - ``u_axil/req_addr_reg[*]`` to ``u_regs_ho/cfg_reg[*]``
-          * - -19.0
-            - 1
-            - ``u_timebase/now_reg[*]`` to ``u_regs/coef_s1_reg``
-          * - -13.2
-            - 4
-            - ``u_axil/req_addr_reg[*]`` to ``u_ingest/g_lane[*].u_lane.g_cnt[*].count_reg[*]``
-          * - -7.9
-            - 1
-            - ``u_sequencer/now_apply_reg[*]`` to ``g_nco[*].u_nco.freq_hi_reg[*]``
-          * - -7.9
-            - 1
-            - ``u_sequencer/now_apply_reg[*]`` to ``g_nco[*].u_nco.rate_reg[*]``
+            - ``u_coef_gen/vec_second_reg`` to
+              ``u_coef_gen/u_chan.u_vector.g_fold`` (``dir_x_reg``,
+              ``dir_y_reg``, ``dir_z_reg``, ``y_reg``)
+
+       The fix of the first is a register on the geometry predictor's
+       window outputs, which adds a cycle to the mast-table window's
+       accesses. The other two are inside their units.
    * - Layout of the adaptive-loop registers at the default build
        (``make pnr``)
-     - Not laid out after two attempts. Its 7,799 ports do not fit the
-       edge of its die: the pin placer found 2,276 places at the default
-       density and 7,776 at a core utilization of 4% (a die of about
-       750 um around). A die sized for the ports alone (3% or less) or pins
-       on more metal layers was not tried. Every other unit is laid out.
+     - Not laid out on the current RTL. With the channel vectors and
+       weights read through addressed ports, the unit has 1,767 port bits
+       at the default build (2,279 at ``N_ELEM`` 32), against 7,799 when
+       the two attempts of the first release failed to place its pins. No
+       layout of any unit has been run on the current RTL (see Checks not
+       run yet).
 
 Targets with little margin
 --------------------------
@@ -218,6 +139,12 @@ Targets with little margin
 
 Checks not run yet
 ------------------
+
+Layout, the equivalence of the routed units and the gate-level run were not
+repeated after the unit boundary rework, so the layout, equivalence and
+gate-level figures of the README are those of the first release's RTL and no
+longer describe the current design. ``make synth`` was run on the current
+RTL (see Targets not met).
 
 Layout (``make pnr``) takes each top-level unit on its own, never the whole
 top level, leaves out the adaptive-loop registers (see Targets not met), and
@@ -358,6 +285,53 @@ Weaknesses
 
    * - Weakness
      - Detail
+   * - Unit boundaries left with logic on a port
+     - A few signals between units still leave through a gate or meet more
+       than a small decode. The AXI slave raises ``BVALID`` and ``RVALID``
+       and drives ``BRESP``, ``RRESP`` and ``RDATA`` through a gate or a
+       multiplexer on registers of the register block. The correlator's
+       ``treq_ready`` is ``!ctl_rst``, and the solver's ``ev_weak`` and
+       ``ev_fallback`` are ANDs of registers. The geometry predictor builds
+       its window acknowledge and read data from logic that starts at its
+       reset, and the register block's window read path is timed from the
+       reset register through it. The generator's shadow hold is the OR of
+       its busy mark and a claim decided in the same cycle, and
+       ``SHADOW_CTRL`` and shift writes are still judged on it in the cycle
+       they reach the beam state and the banks (software coefficient words
+       now reach the banks a cycle after their judgement). The beam-state
+       ``SHADOW_CTRL`` error returns to the register block without a
+       register. The combiner's shift stage takes the bank's shift select
+       straight into its barrel shifter. The top level still selects the
+       steering source and the training request on ``CTRL.AUTO`` and forms
+       the scheduler's status word between units. The control-plane reset
+       is registered again in the sequencer and tracker only, not in the
+       correlator, solver or geometry predictor.
+   * - Stale commands at the ports
+     - No top-level test produces a stale refusal. The scheduler and the
+       tracker post nothing while a timestamp load is pending, so
+       ``bnd_epoch`` never has a command in flight across a load, and no
+       test holds a software push across a load. The rule is checked by
+       assertions on the epoch stamps, by the scheduler's bench, by the
+       reference model's own tests and by the sequencer's proof.
+   * - Apply checker
+     - ``a_leaving_applied`` checks that every entry that is due applies,
+       but not that a cancelled or held entry never applies. The other
+       concurrent checkers that call functions reading their ports directly
+       were not surveyed for the simulator's reading of post-edge values
+       there (see Verilator).
+   * - Register write responses
+     - Writes to the block's own registers, window accesses and
+       coefficient reads answer one cycle later than in the first release,
+       because the register block now sends every signal from a register.
+       The interface specification fixes when a write takes effect and
+       which cycle a read returns, not the response latency. The mast pass
+       test's frames moved by 1,288 cycles with it, which changed its
+       residual frequency from 21.2 to 54.1 Hz rms on seed 312 (see Targets
+       with little margin).
+   * - Counter clears
+     - ``CMD.CNT_CLR`` now clears the element and output saturation
+       counters one cycle after the write, and ``REJECT_CNT`` in the cycle of
+       the write. The interface specification gives no cycle for the clear.
    * - Solver results without loading
      - With ``LOAD`` at 0 the interface specification gives no accuracy
        bound and no measure of an ill-conditioned covariance. The reference
@@ -685,18 +659,18 @@ Weaknesses
        whole design in one run needed more than 11 GB. Each top-level unit
        is synthesized against the unit constraints (every port at 250 ps and
        a 300 ps setup margin), the top level around them with the units as
-       black boxes, and the stitched netlist (3,383,505 cells, 543,315 um2)
+       black boxes, and the stitched netlist (3,318,596 cells, 535,423 um2)
        is timed whole with ideal clocks at the slow corner, against
-       2,500 ps. The largest unit run took 2,701 MB and the stitched timing
-       3,522 MB. Two things part the stitched slack from a unit's own. A
+       2,500 ps. The largest unit run took 2,647 MB and the stitched timing
+       3,488 MB. Two things part the stitched slack from a unit's own. A
        path with logic on both sides of a unit port gets less than the
        250 ps that each side assumed, so the paths between units fail
        first. And the stitched timing estimates every wire from the area of
-       the whole design, which lengthens the short wires inside a unit (the
-       time base's frame boundary has +234.6 ps in its own run and
+       the whole design, which lengthens the short wires inside a unit (in the first release the
+       time base's frame boundary had +234.6 ps in its own run and
        -397.7 ps stitched). Neither figure includes the buffers and sizes
        that layout adds, and hold is timed only in layout. The table is
-       from the same run as the target above, and the last column counts
+       from the second attempt of the target above, and the last column counts
        the failing endpoints of the unit, with those whose path starts in
        another unit in parentheses.
 
@@ -710,134 +684,134 @@ Weaknesses
             - Stitched (ps)
             - Failing endpoints (between units)
           * - AXI4-Lite slave
-            - 505
-            - 80
-            - +1625.8
-            - -346.0
-            - 86 (86)
+            - 542
+            - 84
+            - +1562.8
+            - +1318.3
+            - 0 (0)
           * - registers
-            - 10,786
-            - 1,507
-            - +459.8
-            - -19.0
-            - 1 (1)
+            - 14,830
+            - 1,997
+            - +1129.2
+            - -69.9
+            - 32 (0)
           * - sequencer
-            - 27,426
-            - 3,703
-            - +226.7
-            - -178.7
-            - 145 (145)
+            - 26,644
+            - 3,762
+            - +374.4
+            - +134.6
+            - 0 (0)
           * - ingest
-            - 66,779
-            - 10,307
-            - +81.1
-            - -81.4
-            - 38 (4)
+            - 76,556
+            - 11,715
+            - +273.1
+            - +142.7
+            - 0 (0)
           * - beam state
             - 315
             - 41
             - +1815.2
-            - +129.8
+            - +365.6
             - 0 (0)
           * - adaptive-loop registers
-            - 10,608
-            - 1,347
-            - +966.2
-            - +656.1
+            - 6,586
+            - 860
+            - +811.7
+            - +667.6
             - 0 (0)
           * - navigation registers
-            - 933
-            - 132
-            - +1444.9
-            - +262.1
+            - 955
+            - 135
+            - +1428.7
+            - +951.2
             - 0 (0)
           * - handover registers
             - 782
             - 114
             - +1553.8
-            - -116.2
-            - 61 (61)
+            - +986.7
+            - 0 (0)
           * - geometry
             - 68,978
             - 12,230
             - +194.8
-            - +5.8
+            - +11.8
             - 0 (0)
           * - correlator
-            - 882,345
-            - 147,881
-            - +78.6
-            - -543.8
-            - 88 (88)
-          * - generator
-            - 61,050
-            - 9,609
-            - +215.5
-            - +107.6
+            - 894,529
+            - 149,827
+            - +46.2
+            - +46.2
             - 0 (0)
+          * - generator
+            - 39,107
+            - 6,474
+            - +202.4
+            - -8.3
+            - 4 (0)
           * - time base
-            - 2,335
-            - 321
-            - +234.6
-            - -397.7
-            - 35 (0)
+            - 3,343
+            - 434
+            - +566.1
+            - +416.4
+            - 0 (0)
           * - coefficient banks
-            - 86,130
-            - 14,545
-            - +1000.6
-            - -439.2
-            - 2434 (2434)
+            - 86,085
+            - 14,552
+            - +1115.6
+            - +434.8
+            - 0 (0)
           * - beam output
-            - 2,353
+            - 2,350
             - 427
             - +1689.2
-            - +327.6
+            - +1478.7
             - 0 (0)
           * - handover
-            - 6,079
-            - 869
-            - +159.5
-            - -391.0
-            - 6 (3)
+            - 6,654
+            - 957
+            - +189.5
+            - +118.3
+            - 0 (0)
           * - tracker
-            - 12,843
-            - 1,928
-            - +236.2
-            - -177.4
-            - 16 (16)
+            - 12,855
+            - 1,938
+            - +228.4
+            - +28.2
+            - 0 (0)
           * - solver
-            - 418,393
-            - 74,841
-            - +118.4
-            - +81.0
+            - 432,327
+            - 76,802
+            - +49.6
+            - +13.6
             - 0 (0)
           * - manual training timer
-            - 718
-            - 93
-            - +269.7
-            - -66.7
-            - 5 (0)
+            - 905
+            - 145
+            - +252.3
+            - -23.7
+            - 1 (0)
           * - rotator
-            - 13,332
-            - 2,022
-            - +151.9
-            - -92.3
-            - 36 (0)
+            - 17,763
+            - 2,756
+            - +447.8
+            - +305.9
+            - 0 (0)
           * - combiner
-            - 690,767
-            - 105,908
-            - +65.0
-            - +50.3
+            - 650,748
+            - 100,679
+            - +275.6
+            - +260.1
             - 0 (0)
           * - spreader
-            - 998,116
-            - 151,104
-            - +0.8
-            - +0.8
+            - 953,825
+            - 145,187
+            - +54.6
+            - +54.6
             - 0 (0)
-          * - top level (NCOs and glue)
-            - 21,953
-            - 4,307
-            - +224.6
-            - -7.9
-            - 2 (2)
+          * - top level
+            - 21,938
+            - 4,306
+            - +234.3
+            - +80.5
+            - 0 (0)
