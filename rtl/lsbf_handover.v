@@ -505,7 +505,6 @@ module lsbf_handover #(
       commit_due_reg     <= 1'b0;
       commit_map_reg     <= {DW{1'b0}};
       commit_pending_reg <= 1'b0;
-      commit_early_reg   <= {TS_W{1'b0}};
     end else begin
       if (decide_start) begin
         decided_reg   <= 1'b1;
