@@ -22,6 +22,7 @@ module lsbf_correlator_sva #(
     input logic [                   N_BEAM-1:0] busy_reg,
     input logic [                   N_BEAM-1:0] feed_rd_en,
     input logic [                   N_BEAM-1:0] row_wr_en,
+    input logic                                 snap_rd_en,
     input logic                                 solver_rd_reg,
     input logic [                          1:0] solver_beam_reg,
     input logic                                 trn_granted,
@@ -86,6 +87,11 @@ module lsbf_correlator_sva #(
   a_feed_holds :
   assert property ((feed_rd_en & ~lane_holds) == '0)
   else $error("lane reads a slot it does not hold");
+
+  // Read the snapshot RAM for the solver only in the cycle after its request
+  a_snap_read_asked :
+  assert property (solver_rd_reg |-> $past(snap_rd_en))
+  else $error("snapshot RAM read for the solver without a request");
 
   // Never meet a snapshot write with a solver read of the same beam
   a_snap_port :
@@ -192,6 +198,7 @@ bind lsbf_correlator lsbf_correlator_sva #(
     .busy_reg        (busy_reg),
     .feed_rd_en      (feed_rd_en),
     .row_wr_en       (row_wr_en),
+    .snap_rd_en      (snap_rd_en),
     .solver_rd_reg   (solver_rd_reg),
     .solver_beam_reg (solver_beam_reg),
     .trn_granted     (trn_granted),
