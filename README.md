@@ -8,9 +8,13 @@ NCO, hands beams from mast to mast on a predicted schedule, and applies every
 change to the data path as a timed command that lands on one exact sample, so
 the latency never moves.
 
-This is release 1.0. Every feature below is built and verified at the block's
-ports, and the known issues document in `doc/` names every target that the
-release still misses, 400 MHz in synthesis of the whole design among them.
+This is release 1.0 with its unit boundaries reworked for the whole-design
+clock: every signal between units leaves a register, results pass between
+units through addressed read ports, and timed commands carry the epoch of the
+time base they were planned on. Every feature below is built and verified at
+the block's ports, and the known issues document in `doc/` names every target
+that the design still misses, 400 MHz in synthesis of the whole design among
+them.
 
 ```
  s_elem[16] -> ingest -> skew -> combiner -> rotator -> beam map -> m_beam[4]
@@ -88,13 +92,13 @@ page in `tools/`.
 | NCO and rotator SFDR, up to plus or minus 200 kHz | 90 dBc or more | 114.5 to 119.6 dBc | `make test` (`rx_sfdr_coherent`, `rx_sfdr_edge`) |
 | Last training sample to the fourth shadow ready, default build | 12,800 cycles or fewer | 8,867 cycles | `make test` (`adapt_train`) |
 | The same at `N_ELEM` 32 | 12,800 cycles or fewer | 12,107 cycles | `make test` (`adapt_train` with `N_ELEM=32`) |
-| Solver alone, four beams, first result request to last result | | 4,381 (N=4), 7,763 (N=16), 7,557 (N=23), 10,379 (N=32) cycles | `make units` (solver `interleave`) |
+| Solver alone, four beams, first result request to last result | | 4,382 (N=4), 7,764 (N=16), 7,558 (N=23), 10,380 (N=32) cycles | `make units` (solver `interleave`) |
 | Output SINR against a float64 MVDR on the same snapshots and loading | within 0.5 dB on 95% of 200 scenarios | 200 of 200, largest difference 0.002 dB | `make sinr-full` (CI runs 24 with `make sinr`) |
-| Clock, ASAP7 slow corner, default build, ideal clocks | 400 MHz | missed: the stitched netlist's worst setup slack is -543.8 ps and 2,953 of 586,119 endpoints fail, most on paths between units; every unit meets in its own run (+0.8 ps at worst, spreader); the failing paths are listed in the known issues | `make synth` |
-| Size, default build | | 3,383,505 cells, 584,960 registers, 543,315 um2 (the stitched netlist) | `make synth` |
-| Layout of each top-level unit on its own, ASAP7, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 20 of 21 units pass; worst setup slack +335.4 ps (WC, correlator), worst hold slack +12.8 ps (WC) and +14.3 ps (BC); the adaptive-loop registers were not laid out, because their 7,799 ports did not fit the die (known issues) | `make pnr` |
-| Equivalence of each routed unit with its RTL at the layout's sizes | proved | 20 of 20 routed units proved equal (exit 0) | `make pnr` |
-| Gate level, synthesized top level at `N_ELEM` 4, `N_BEAM` 1, `N_TAP` 1, `N_MAST` 16 (408,569 cells), cell models without timing | one top-level test passes; every control output known after reset from unknown state | `ctl_regs` (seed 118) passed all 5,899 checks of the reference model; all 13 control output bits known in each of the 64 cycles after 8 cycles of reset | `make gates` |
+| Clock, ASAP7 slow corner, default build, ideal clocks | 400 MHz | missed after two attempts on the reworked boundaries: worst setup slack -69.9 ps, 37 of 589,035 endpoints failing (the first release: -543.8 ps, 2,953 endpoints); every unit meets in its own run; the failing paths are listed in the known issues | `make synth` |
+| Size, default build | | 3,318,596 cells, 584,804 registers, 535,423 um2 (the stitched netlist) | `make synth` |
+| Layout of each top-level unit on its own, ASAP7, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | not run on the reworked RTL; on the first release's RTL 20 of 21 units passed (worst setup slack +335.4 ps, worst hold slack +12.8 ps) and the adaptive-loop registers, then with 7,799 ports, were not laid out | `make pnr` |
+| Equivalence of each routed unit with its RTL at the layout's sizes | proved | not run on the reworked RTL (20 of 20 routed units of the first release proved equal) | `make pnr` |
+| Gate level, synthesized top level at `N_ELEM` 4, `N_BEAM` 1, `N_TAP` 1, `N_MAST` 16, cell models without timing | one top-level test passes; every control output known after reset from unknown state | not run on the reworked RTL (on the first release's netlist `ctl_regs` passed all 5,899 checks and every control output was known after reset) | `make gates` |
 | Line and branch coverage of the RTL, each point once in the source over the builds of the run | 90% of lines and 90% of branches, every cover point of the verification plan hit | 98.6% of lines and 97.8% of branches; 95.3% and 95.3% counted in each instance of the default build; 26 of 26 cover points hit | `make coverage` |
 | Deliberate one-line faults | 30 drawn across the units, and two in each file that a later change touched | 70 rows: 62 caught by their recorded test, 5 proved equivalent (`m16`, `m31`, `m36`, `m66`, `m67`), 2 waived (`m23`, `m59`), 1 whose line is gone (`m46`); `m49` and `m50`, written for the transmit per-beam selects, are caught by `tx_beam_selects` | `make mutants` |
 | Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 3.90 Hz rms in the default build (frames of 1 ms, 5 ms window at closest approach); 3.24 Hz rms in the reduced build (4 elements, 3 beams, 1 tap, frames of 20,000 samples, 80,000-sample window); both with an exact mast table | `make test-long` (`nav_mast_pass_long`), `make test` (`nav_mast_pass`) |
