@@ -215,7 +215,10 @@ known issues.
        and is discarded.
      - ``bnd_epoch`` (forward and backward loads, and their frame pulses,
        in each cycle from two before to two after a tracker load, a
-       scheduler swap and a scheduler map are posted)
+       scheduler swap and a scheduler map are posted; no command is in
+       flight across a load there, see the known issues), the epoch
+       assertions of the scheduler and the register block, the scheduler
+       testbench, the reference model's tests and the sequencer's proof
    * - 22
      - A re-steer read the solver's weights one element a cycle while a
        retraining of the same beam finished, so the shadow took half of each
@@ -223,8 +226,11 @@ known issues.
      - high
      - The solver writes each result into a back buffer and publishes it
        whole only while the generator holds no weight read of that beam.
-     - ``bnd_publish_0`` to ``bnd_publish_3`` (a retraining result in each
-       cycle of a re-steer's run, every bank judged against one solution)
+     - solver testbench ``hold`` and ``hold_sweep`` (a result ready in
+       every cycle of a weight read of its beam), generator testbench
+       ``gen_publish``, and ``bnd_publish_0`` to ``bnd_publish_3`` (a
+       retraining result in each cycle of a re-steer's run, every bank
+       judged against one solution; these pass on the first release too)
    * - 23
      - A control-plane reset reached the bank a cycle after the sequencer
        applied a swap. Either the queued mark was freed while the select
