@@ -75,7 +75,6 @@ module lsbf_ho_window #(
   always @(posedge clk) begin
     if (!rst_n || flush || load_done) begin
       due_reg      <= {N_BEAM{1'b0}};
-      win_base_reg <= {TS_W{1'b0}};
     end else if (window_round) begin
       due_reg      <= due_new;
       win_base_reg <= frame_last;
