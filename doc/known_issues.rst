@@ -94,7 +94,9 @@ Targets not met
 
        The fix of the first is a register on the geometry predictor's
        window outputs, which adds a cycle to the mast-table window's
-       accesses. The other two are inside their units.
+       accesses. The other two are inside their units. The second attempt
+       ran before two clears of data registers in the handover scheduler
+       were dropped (see Deliberate faults on cleared data).
    * - Layout of the adaptive-loop registers at the default build
        (``make pnr``)
      - Not laid out on the current RTL. With the channel vectors and
@@ -514,6 +516,17 @@ Weaknesses
        data is taken only with the acknowledge. A proof that pairs the
        registers of both copies cannot close on it, since they differ in
        reset, and no proof under the read protocol was written.
+   * - Deliberate faults on cleared data
+     - ``m93`` and ``m95`` changed the value that the handover scheduler's
+       commit timestamp and window base took on a clear. Neither value is
+       read before it is loaded again, so no test could catch them and a
+       proof that pairs registers cannot close on a different clear value.
+       Both clears were dropped from the RTL, because the registers hold
+       data whose valid marks are cleared beside them, so the two rows are
+       now rows whose line is gone. ``m91`` (the reset value of the
+       correlator's solver read mark) survived every test and led to a new
+       assertion that the snapshot RAM is read for the solver only after its
+       request, which catches it.
    * - ``NCO_PHASE`` reads
      - The interface specification samples the phase at the read without
        naming the cycle, so the reference model leaves ``NCO_PHASE`` reads
