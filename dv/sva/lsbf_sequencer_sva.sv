@@ -16,6 +16,7 @@ module lsbf_sequencer_sva #(
     input logic                               ctl_rst,
     input logic                               ctl_rst_start,
     input logic [             `LSBF_TS_W-1:0] ts_now,
+    input logic [             `LSBF_TS_W-1:0] now_apply_reg,
     input logic                               epoch_seq,
     input logic                               frame_sync,
     input logic                               load_arm,
@@ -98,6 +99,10 @@ module lsbf_sequencer_sva #(
   assign any_apply = (apply_swap != '0) || (apply_nco != '0) || apply_map;
 
 `ifndef FORMAL
+  // Keep the apply compare time at now + A + 1 in every cycle
+  a_apply_time :
+  assert property (@(posedge clk) disable iff (!rst_n) now_apply_reg == ts_now + TS_W'(APPLY_LEAD + 1));
+
   // Check the request handshake
   a_ready_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(req_ready));
@@ -321,6 +326,7 @@ bind lsbf_sequencer lsbf_sequencer_sva #(
     .ctl_rst        (ctl_rst),
     .ctl_rst_start  (ctl_rst_start),
     .ts_now         (ts_now),
+    .now_apply_reg  (now_apply_reg),
     .epoch_seq      (epoch_seq),
     .frame_sync     (frame_sync),
     .load_arm       (load_arm),
