@@ -96,7 +96,7 @@ Targets not met
        window outputs, which adds a cycle to the mast-table window's
        accesses. The other two are inside their units. The second attempt
        ran before two clears of data registers in the handover scheduler
-       were dropped (see Deliberate faults on cleared data).
+       were dropped (see Deliberate faults of the reworked boundaries).
    * - Layout of the adaptive-loop registers at the default build
        (``make pnr``)
      - Not laid out on the current RTL. With the channel vectors and
@@ -516,17 +516,30 @@ Weaknesses
        data is taken only with the acknowledge. A proof that pairs the
        registers of both copies cannot close on it, since they differ in
        reset, and no proof under the read protocol was written.
-   * - Deliberate faults on cleared data
-     - ``m93`` and ``m95`` changed the value that the handover scheduler's
-       commit timestamp and window base took on a clear. Neither value is
-       read before it is loaded again, so no test could catch them and a
-       proof that pairs registers cannot close on a different clear value.
-       Both clears were dropped from the RTL, because the registers hold
-       data whose valid marks are cleared beside them, so the two rows are
-       now rows whose line is gone. ``m91`` (the reset value of the
-       correlator's solver read mark) survived every test and led to a new
-       assertion that the snapshot RAM is read for the solver only after its
-       request, which catches it.
+   * - Deliberate faults of the reworked boundaries
+     - The fault table does not yet hold faults drawn in the files that the
+       unit boundary rework changed. A control and a data fault were drawn
+       in each of those 29 files (58 faults) and searched against the unit
+       benches and the quick top-level tests, most of them on the RTL before
+       its last timing fixes. 38 were caught (two by the new assertions
+       below), 11 were proved equivalent by pairing registers, and the lines
+       of 4 were changed again (two by later timing fixes, two by the
+       clears dropped below). Four survived every test: the default of the
+       navigation registers' address decode (no address of the window
+       reaches it), the wait of the solver's beam sequencer before it reads
+       the triangle (the results do not change, and no check fixes the
+       solver's cycle count), the control-plane reset of the solver's result
+       mark (it differs only for a result published in the reset's first
+       cycle), and the rounding direction of the solves (no check is
+       bit-exact on the solver). One was still undecided. A table with a
+       row that has no verdict fails the recheck, so these faults will join
+       the table with tests for the survivors. Three other survivors led to
+       changes in the design and its checks: the clear values of the
+       handover scheduler's commit timestamp and window base, which nothing
+       reads before they are loaded, were dropped, and two new assertions
+       check that the correlator reads the snapshot RAM for the solver only
+       after a request and that the sequencer's apply compare time is
+       ``now + A + 1`` in every cycle.
    * - ``NCO_PHASE`` reads
      - The interface specification samples the phase at the read without
        naming the cycle, so the reference model leaves ``NCO_PHASE`` reads
