@@ -10,8 +10,6 @@ module lsbf_solver_cover #(
     input logic                                      clk,
     input logic                                      rst_n,
     input logic [                 `LSBF_LOAD_W-1:0] cfg_load,
-    input logic                                      res_valid,
-    input logic [                                1:0] res_beam,
     input logic [N_BEAM*N_ELEM*`LSBF_MANT_CPLX_W-1:0] h_flat,
     input logic [          N_BEAM*`LSBF_SNAPE_W-1:0] snap_energy,
     input logic                                      sol_valid,
@@ -23,29 +21,27 @@ module lsbf_solver_cover #(
   localparam int H_W = N_ELEM * `LSBF_MANT_CPLX_W;
   localparam int E_W = `LSBF_SNAPE_W;
 
-  logic [N_BEAM-1:0] h_zero_reg;
-  logic [N_BEAM-1:0] energy_zero_reg;
-  logic [N_BEAM-1:0] unloaded_reg;
   logic fallback;
   logic h_zero;
   logic energy_zero;
   logic unloaded;
 
-  // Inputs of each beam's result, taken with it
-  always_ff @(posedge clk) begin
+  // Inputs of each beam's result, read when it is published
+  // The solver's copy of the channel vector is complete long before then, and
+  // the correlator holds the snapshot energy until the beam trains again.
+  always_comb begin
+    h_zero = 1'b0;
+    energy_zero = 1'b0;
     for (int b = 0; b < N_BEAM; b++) begin
-      if (res_valid && res_beam == b) begin
-        h_zero_reg[b] <= h_flat[b*H_W+:H_W] == '0;
-        energy_zero_reg[b] <= snap_energy[b*E_W+:E_W] == '0;
-        unloaded_reg[b] <= cfg_load == '0;
+      if (sol_beam == b) begin
+        h_zero = h_flat[b*H_W+:H_W] == '0;
+        energy_zero = snap_energy[b*E_W+:E_W] == '0;
       end
     end
   end
 
   assign fallback = sol_valid && sol_fallback;
-  assign h_zero = h_zero_reg[sol_beam];
-  assign energy_zero = energy_zero_reg[sol_beam];
-  assign unloaded = unloaded_reg[sol_beam];
+  assign unloaded = cfg_load == '0;
 
   // Weak first, then q of zero, then the exponent range with its own causes
   c_fallback_weak : cover property (@(posedge clk) disable iff (!rst_n) fallback && sol_weak);
@@ -67,9 +63,7 @@ bind lsbf_solver lsbf_solver_cover #(
     .clk         (clk),
     .rst_n       (rst_n),
     .cfg_load    (cfg_load),
-    .res_valid   (res_valid),
-    .res_beam    (res_beam),
-    .h_flat      (h_flat),
+    .h_flat      (h_all),
     .snap_energy (snap_energy),
     .sol_valid   (sol_valid),
     .sol_beam    (sol_beam),
