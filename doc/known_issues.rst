@@ -524,16 +524,17 @@ Weaknesses
        its last timing fixes. 38 were caught (two by the new assertions
        below), 11 were proved equivalent by pairing registers, and the lines
        of 4 were changed again (two by later timing fixes, two by the
-       clears dropped below). Four survived every test: the default of the
+       clears dropped below). Five survived every test: the default of the
        navigation registers' address decode (no address of the window
        reaches it), the wait of the solver's beam sequencer before it reads
        the triangle (the results do not change, and no check fixes the
        solver's cycle count), the control-plane reset of the solver's result
        mark (it differs only for a result published in the reset's first
-       cycle), and the rounding direction of the solves (no check is
-       bit-exact on the solver). One was still undecided. A table with a
+       cycle), the rounding direction of the solves (no check is bit-exact
+       on the solver), and the manual training timer's clear on a stop, whose
+       effect was not analysed. A table with a
        row that has no verdict fails the recheck, so these faults will join
-       the table with tests for the survivors. Three other survivors led to
+       the table with tests for the survivors. Four other survivors led to
        changes in the design and its checks: the clear values of the
        handover scheduler's commit timestamp and window base, which nothing
        reads before they are loaded, were dropped, and two new assertions
