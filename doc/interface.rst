@@ -2375,9 +2375,9 @@ delay.
 
 A run begins at the earliest in the second cycle after its request, and
 never in the cycle after a training result arrives. It takes exactly
-``2 N_ELEM N_TAP + N_ELEM + 109`` cycles from its first cycle to its ready
-mark. At the default size a run takes 221 cycles, so four results that
-arrive together are all ready 892 cycles after the first one arrives.
+``2 N_ELEM N_TAP + N_ELEM + 110`` cycles from its first cycle to its ready
+mark. At the default size a run takes 222 cycles, so four results that
+arrive together are all ready 896 cycles after the first one arrives.
 
 Weights and rotation
 ~~~~~~~~~~~~~~~~~~~~
@@ -2857,11 +2857,11 @@ across every soft reset. Accesses at or beyond entry ``N_MAST`` get
 ``SLVERR``. A write changes only the bytes selected by ``WSTRB``. The table
 sits in a single-port RAM that the predictor reads in the tick cycle and
 the ``N_BEAM`` cycles after it. The predictor has priority, so an access that
-meets these reads waits. Every access is acknowledged in the third cycle of
+meets these reads waits. Every access is acknowledged in the fourth cycle of
 its request, and one that meets the predictor's reads takes at most
 ``N_BEAM + 1`` cycles longer. An access never stalls a prediction. An entry
-beyond the table is refused in the second cycle. A write takes effect at the
-end of its acknowledge cycle. A tick takes each entry as it stands in the
+beyond the table is refused in the third cycle. A write takes effect at the
+end of the cycle before its acknowledge. A tick takes each entry as it stands in the
 cycle of its read, so change the entries of served masts only while their
 beams are not in use, and write every entry that a beam or the mast index
 can name before you start the predictor.

@@ -524,8 +524,8 @@ module lsbf_coef_gen #(
       .combine       (state_reg == S_COMBINE),
       .measure       (state_reg == S_LOD),
       .vec_second    (vec_second_reg),
-      .arg_take      (state_reg == S_VECTOR && step_reg == ITER + 1),
-      .mag_take      (state_reg == S_VECTOR && step_reg == ITER + 2),
+      .arg_take      (state_reg == S_VECTOR && step_reg == ITER + 2),
+      .mag_take      (state_reg == S_VECTOR && step_reg == ITER + 3),
       .exp_take      (state_reg == S_ROTATE && step_reg == 6'd2),
       .v_re          (v_re),
       .v_im          (v_im),
@@ -602,7 +602,7 @@ module lsbf_coef_gen #(
       S_WAIT1: if (sum_last_at_mul) state_next = S_COMBINE;
       S_COMBINE: state_next = S_LOD;
       S_LOD: state_next = S_VECTOR;
-      S_VECTOR: if (step_reg == ITER + 2) state_next = S_ROTATE;
+      S_VECTOR: if (step_reg == ITER + 3) state_next = S_ROTATE;
       S_ROTATE: if (step_reg == 6'd2) state_next = S_ISSUE2;
       S_ISSUE2: if (issue_pass_last) state_next = S_GAP;
       S_GAP: if (step_reg == 6'd1) state_next = S_ISSUE3;

@@ -282,19 +282,29 @@ module lsbf_coef_gen_chan #(
   end
 
   // Measure the channel phase and the gain toward the direction
-  // Normalized sums fit the CORDIC width, so the upper bits only copy the sign
+  // Normalized sums fit the CORDIC width, so the upper bits only copy the sign.
+  // The selected sum is registered before the CORDIC, so its fold starts from a
+  // register and not from the pass select.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ACC_W-1:0] vec_in_re = vec_second ? $signed(
+  wire [ACC_W-1:0] vec_pick_re = vec_second ? $signed(
       qa_wide_re_reg
   ) >>> qa_norm : $signed(
       qh_re_reg
   ) >>> qh_norm;
-  wire [ACC_W-1:0] vec_in_im = vec_second ? $signed(
+  wire [ACC_W-1:0] vec_pick_im = vec_second ? $signed(
       qa_wide_im_reg
   ) >>> qa_norm : $signed(
       qh_im_reg
   ) >>> qh_norm;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg [VEC_W-1:0] vec_in_re_reg;
+  reg [VEC_W-1:0] vec_in_im_reg;
+
+  always @(posedge clk) begin
+    vec_in_re_reg <= vec_pick_re[VEC_W-1:0];
+    vec_in_im_reg <= vec_pick_im[VEC_W-1:0];
+  end
+
   wire [VEC_W-1:0] vec_x_out;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [VEC_W-1:0] vec_y_out;
@@ -308,8 +318,8 @@ module lsbf_coef_gen_chan #(
       .VECTOR (1)
   ) u_vector (
       .clk      (clk),
-      .in_x     (vec_in_re[VEC_W-1:0]),
-      .in_y     (vec_in_im[VEC_W-1:0]),
+      .in_x     (vec_in_re_reg),
+      .in_y     (vec_in_im_reg),
       .in_angle ({ANGLE_W{1'b0}}),
       .out_x    (vec_x_out),
       .out_y    (vec_y_out),

@@ -586,7 +586,11 @@ module lsbf_geometry #(
   wire [7:0] win_entry = win_addr[`LSBF_ADDR_MAST_ENTRY];
   wire [1:0] win_word = win_addr[`LSBF_ADDR_MAST_WORD];
   wire win_in_range = {1'b0, win_entry} < N_MAST[8:0];
-  wire win_read_en = win_state_reg == WIN_IDLE && win_req && win_in_range && !pred_en;
+  reg win_ack_reg;
+  reg win_err_reg;
+  reg [DATA_W-1:0] win_rdata_reg;
+  wire win_idle = win_state_reg == WIN_IDLE && !win_ack_reg;
+  wire win_read_en = win_idle && win_req && win_in_range && !pred_en;
   wire win_write_en = win_state_reg == WIN_WRITE && !pred_en;
   wire [ENTRY_W-1:0] word_mask = {{(ENTRY_W - DATA_W) {1'b0}}, win_wmask} << (win_word_reg * DATA_W);
   wire [ENTRY_W-1:0] word_data = {{(ENTRY_W - DATA_W) {1'b0}}, win_wdata} << (win_word_reg * DATA_W);
@@ -599,7 +603,7 @@ module lsbf_geometry #(
     end else begin
       case (win_state_reg)
         WIN_IDLE: begin
-          if (win_req && !win_in_range) win_state_reg <= WIN_ERR;
+          if (win_idle && win_req && !win_in_range) win_state_reg <= WIN_ERR;
           else if (win_read_en) win_state_reg <= WIN_DATA;
         end
         WIN_DATA: win_state_reg <= win_we ? WIN_WRITE : WIN_ACK;
@@ -622,9 +626,24 @@ module lsbf_geometry #(
     end
   end
 
-  assign win_ack = win_state_reg == WIN_ACK || win_state_reg == WIN_ERR || win_write_en;
-  assign win_err = win_state_reg == WIN_ERR;
-  assign win_rdata = win_state_reg == WIN_ACK ? entry_view[win_word_reg*DATA_W+:DATA_W] : {DATA_W{1'b0}};
+  // Answer from registers a cycle after the access
+  // The request is still held in the cycle of the answer, so a new access
+  // waits for the answer to clear.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      win_ack_reg   <= 1'b0;
+      win_err_reg   <= 1'b0;
+      win_rdata_reg <= {DATA_W{1'b0}};
+    end else begin
+      win_ack_reg   <= win_state_reg == WIN_ACK || win_state_reg == WIN_ERR || win_write_en;
+      win_err_reg   <= win_state_reg == WIN_ERR;
+      win_rdata_reg <= win_state_reg == WIN_ACK ? entry_view[win_word_reg*DATA_W+:DATA_W] : {DATA_W{1'b0}};
+    end
+  end
+
+  assign win_ack   = win_ack_reg;
+  assign win_err   = win_err_reg;
+  assign win_rdata = win_rdata_reg;
 
   // Mast table
   lsbf_ram_sp #(

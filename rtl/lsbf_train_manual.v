@@ -78,15 +78,22 @@ module lsbf_train_manual #(
     end
   end
 
-  // Add the offset to the low half and pick the high half by its carry
-  // The offset of the next beam is chosen a cycle ahead into offset_reg, and the
-  // boundary's high half plus one is formed beside the low add, so the 64-bit
-  // sum costs only a 32-bit add from registers.
+  // Add the offset in carry-selected quarters
+  // Each 16-bit piece and the high half are summed with and without a carry
+  // in, and the carries only select, so the 64-bit start costs a 16-bit add
+  // and two multiplexers from registers.
+  localparam QUARTER = TS_W / 4;
   localparam HALF = TS_W / 2;
 
-  wire [HALF:0] start_low = {1'b0, base_reg[HALF-1:0]} + {1'b0, offset_reg};
+  wire [QUARTER:0] start_q0 = {1'b0, base_reg[QUARTER-1:0]} + {1'b0, offset_reg[QUARTER-1:0]};
+  wire [QUARTER:0] start_q1 = {1'b0, base_reg[HALF-1:QUARTER]} + {1'b0, offset_reg[OFFSET_W-1:QUARTER]};
+  wire [QUARTER:0] start_q1_up = {1'b0, base_reg[HALF-1:QUARTER]} +
+      {1'b0, offset_reg[OFFSET_W-1:QUARTER]} + 1'b1;
   wire [HALF-1:0] base_high_next = base_reg[TS_W-1:HALF] + 1'b1;
-  wire [HALF-1:0] start_high = start_low[HALF] ? base_high_next : base_reg[TS_W-1:HALF];
+  wire start_carry_q0 = start_q0[QUARTER];
+  wire start_carry_low = start_carry_q0 ? start_q1_up[QUARTER] : start_q1[QUARTER];
+  wire [QUARTER-1:0] start_mid = start_carry_q0 ? start_q1_up[QUARTER-1:0] : start_q1[QUARTER-1:0];
+  wire [HALF-1:0] start_high = start_carry_low ? base_high_next : base_reg[TS_W-1:HALF];
 
   // Note the windows of each boundary
   always @(posedge clk) begin
@@ -114,7 +121,7 @@ module lsbf_train_manual #(
     end else if (load) begin
       valid_reg <= 1'b1;
       beam_reg <= pick_beam;
-      start_reg <= {start_high, start_low[HALF-1:0]};
+      start_reg <= {start_high, start_mid, start_q0[QUARTER-1:0]};
       slot_reg <= train_slot[pick_beam*SLOT_W+:SLOT_W];
     end else if (treq_ready) begin
       valid_reg <= 1'b0;

@@ -343,7 +343,7 @@ def check_access(model, fields, mast_accesses):
     entry = (addr >> 4) & 0xFF
     word = (addr >> 2) & 3
     if entry >= model.n_mast:
-        if not err or ack - start != 1:
+        if not err or ack - start != 2:
             result.fail(f"[{start}] entry {entry} beyond the table: err {err} after {ack - start}")
         else:
             result.ok("mast refusal")
@@ -420,9 +420,9 @@ def check_mast_timing(model, accesses, result):
         latency = ack - start
         lo = bisect.bisect_left(reads, start)
         met = lo < len(reads) and reads[lo] <= ack
-        if latency < 2 or latency > 2 + model.n_beam + 1:
+        if latency < 3 or latency > 3 + model.n_beam + 1:
             result.fail(f"[{start}] mast access acknowledged after {latency} cycles")
-        elif latency > 2 and not met:
+        elif latency > 3 and not met:
             result.fail(f"[{start}] mast access waited {latency} cycles without meeting a read")
         else:
             result.ok("mast timing")

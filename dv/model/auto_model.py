@@ -599,7 +599,7 @@ class BankRegs:
 
 
 def run_length(params):
-    return 2 * params.n_elem * params.n_tap + params.n_elem + 109
+    return 2 * params.n_elem * params.n_tap + params.n_elem + 110
 
 
 def check_generator(control, state, params, tally):

@@ -50,7 +50,7 @@ RX_SAT_OUTPUT = L_RX - 2
 
 # A generator run of a re-steer takes its request at the earliest in the cycle
 # after it, and holds the shadow from that start cycle to its ready mark
-GEN_RUN_EXTRA = 109
+GEN_RUN_EXTRA = 110
 
 # FRAME_NEXT has no fixed cycle after a boundary, so a change may read the old
 # value for this many cycles after the first that can show the new one

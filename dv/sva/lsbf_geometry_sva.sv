@@ -58,7 +58,7 @@ module lsbf_geometry_sva #(
   else $error("mast window error without acknowledge");
 
   a_ack_bound :
-  assert property (disable iff (!rst_n) win_req && req_first |-> ##[1:N_BEAM+3] win_ack)
+  assert property (disable iff (!rst_n) win_req && req_first |-> ##[1:N_BEAM+4] win_ack)
   else $error("mast window request waited too long");
 
   // Give the predictor the RAM, and never two users in one cycle

@@ -3,7 +3,7 @@
 localparam longint BND_TRK_PERIOD = 64'd262144;
 localparam int BND_TRK_OFFSET = 256;
 localparam int BND_LOAD_STEP = 1 << 20;
-localparam int BND_RUN_LEN = 2 * N_ELEM * N_TAP + N_ELEM + 109;
+localparam int BND_RUN_LEN = 2 * N_ELEM * N_TAP + N_ELEM + 110;
 
 int bnd_errors = 0;
 

@@ -2715,7 +2715,7 @@ endtask
 
 localparam int CTL_GEN_PACE = 0;
 localparam int CTL_GEN_BEAM = 1;
-localparam int CTL_GEN_RUN = 2 * N_ELEM * N_TAP + N_ELEM + 109;
+localparam int CTL_GEN_RUN = 2 * N_ELEM * N_TAP + N_ELEM + 110;
 
 // Generator activity of each beam, seen through the design's own signals
 bit ctl_gen_watch = 0;
