@@ -22,11 +22,8 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION ?= 50
 
-# The register windows have more ports than the edge of a die at that density
-# can place, so their dies are sized by the pins instead of the cells
-ifeq ($(PNR_TOP),lsbf_regs_adapt)
-export CORE_UTILIZATION = 4
-endif
+# The register block has more ports than the edge of a die at that density
+# can place, so its die is sized by the pins instead of the cells
 ifeq ($(PNR_TOP),lsbf_regs)
 export CORE_UTILIZATION = 14
 endif
