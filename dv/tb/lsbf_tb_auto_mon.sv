@@ -1,5 +1,7 @@
 // Landshut-BF automatic-mode monitors
 
+`include "lsbf_defs.vh"
+
 // Each monitor is bound into one unit and logs that unit's boundary signals. They sample at the
 // rising edge, when the logger has published the number of the cycle that ends there.
 
