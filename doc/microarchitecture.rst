@@ -400,12 +400,13 @@ registers it into its own mark of the load cycle near the flops it clears.
 
 The sequencer delays its copy by two registers to get ``now`` of the
 judgement cycle, and adds ``D_MIN`` and ``A + 1`` to it in two half-width
-stages, so the lateness compare and the apply compare read registers. A
-command from a source whose ``req_epoch`` differs from ``epoch_seq`` in its
-judgement cycle is refused as stale. The tracker stamps each load with the
-epoch of the cycle whose ``now`` set its timestamp. Software and handover
-commands are stamped with ``epoch_reg`` and ``epoch_ho`` of the judgement
-cycle at the top level until those sources stamp their own.
+stages, so the lateness compare and the apply compare read registers. It
+delays ``epoch_seq`` by the same two registers, so it holds the epoch of the
+judgement cycle, and a command whose ``req_epoch`` differs from it is refused
+as stale. The tracker stamps each load with the
+epoch of the cycle whose ``now`` set its timestamp, the register block each
+push with the epoch of the cycle in which it is first presented, and the
+scheduler each command with the epoch of the cycle in which it forms it.
 
 The beam state judges ``SHADOW_CTRL`` writes itself and returns
 ``sw_ctrl_err`` in the same cycle, so the register block needs no copy of

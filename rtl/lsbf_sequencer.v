@@ -158,6 +158,8 @@ module lsbf_sequencer #(
 
   reg  [TS_W-1:0] now_ahead_reg;
   reg  [TS_W-1:0] now_judge_reg;
+  reg             epoch_ahead_reg;
+  reg             epoch_judge_reg;
   reg  [  HALF:0] dmin_low_reg;
   reg  [HALF-1:0] dmin_high_reg;
   reg  [  TS_W:0] now_dmin_reg;
@@ -187,6 +189,17 @@ module lsbf_sequencer #(
       apply_low_reg  <= {1'b0, now_seq[HALF-1:0]} + APPLY_ADD;
       apply_high_reg <= now_seq[TS_W-1:HALF];
       now_apply_reg  <= {apply_high_sum, apply_low_reg[HALF-1:0]};
+    end
+  end
+
+  // Delay the epoch with now, so a command is judged against its own cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_ahead_reg <= 1'b0;
+      epoch_judge_reg <= 1'b0;
+    end else begin
+      epoch_ahead_reg <= epoch_seq;
+      epoch_judge_reg <= epoch_ahead_reg;
     end
   end
 
@@ -228,7 +241,7 @@ module lsbf_sequencer #(
   end
 
   assign take_ts = take_imm ? now_dmin[TS_W-1:0] : take_ts_given;
-  assign take_stale = |(grant & (req_epoch ^{N_SRC{epoch_seq}}));
+  assign take_stale = |(grant & (req_epoch ^{N_SRC{epoch_judge_reg}}));
   assign take_late = |(grant & late_src);
   assign take_mask = take_arg0[N_BEAM-1:0];
 

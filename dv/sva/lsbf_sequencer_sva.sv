@@ -69,12 +69,18 @@ module lsbf_sequencer_sva #(
 
   // Find a take from an old epoch, a cancel of the queue in the second cycle of a control reset,
   // and a cycle followed by a pending timestamp load
+  // The epoch of the judgement cycle is the sequencer's copy two cycles later, as now is
+  logic epoch_ahead_q;
+  logic epoch_judge_q;
+
   always_ff @(posedge clk) begin
     ctl_seen_q <= rst_n && ctl_rst_start;
     applying_q <= rst_n ? due_count : '0;
+    epoch_ahead_q <= rst_n ? epoch_seq : 1'b0;
+    epoch_judge_q <= rst_n ? epoch_ahead_q : 1'b0;
   end
 
-  assign stale_take   = (req_ready & (req_epoch ^ {3{epoch_seq}})) != '0;
+  assign stale_take   = (req_ready & (req_epoch ^ {3{epoch_judge_q}})) != '0;
   assign queue_cancel = ctl_seen_q || load_done;
   assign load_next    = (frame_sync && load_arm && !load_pending) || (load_pending && !load_done);
 
