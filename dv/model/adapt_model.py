@@ -318,7 +318,6 @@ COEF_FIELD = 0x3FFFF
 
 # Interrupt bits that the adaptive loop sets at times the specification leaves open
 IRQ_ADAPT = (1 << 8) | (1 << 9) | (1 << 10) | (1 << 11) | (1 << 17)
-IRQ_PREDICTED = (1 << 10) | (1 << 11) | (1 << 17)
 
 
 def pos_reset(elem, n_elem):
@@ -475,13 +474,12 @@ class AdaptRegs:
         return OKAY, 0, 0xFFFFFFFF
 
     def int_stat_mask(self, cycle):
-        """INT_STAT bits whose value the register model leaves to the adaptive checks. In
-        automatic mode the logged results place FALLBACK and WEIGHTS_READY, and WEAK_TRAIN
-        where it can be set."""
+        """INT_STAT bits whose value the register model leaves to the adaptive checks. In an
+        epoch with automatic mode the logs place every one of them."""
         if not self.active(cycle):
             return 0
         if getattr(self, "predicted_from", None) is not None and cycle >= self.predicted_from:
-            return IRQ_ADAPT & ~IRQ_PREDICTED
+            return 0
         return IRQ_ADAPT
 
     # Shadows that the generator writes: the register model learns their contents

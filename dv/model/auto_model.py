@@ -20,9 +20,8 @@ READY = 1
 COEF_MASK = 0x3FFFF
 RX_SHIFT_MASK = 0x1F
 
-# Interrupt bits that the scheduler and the adaptive loop set at times the model leaves open. The
-# logged results, ready marks and handover maps fix FALLBACK, WEIGHTS_READY and HO_DONE, and
-# WEAK_TRAIN is open only on a fallback.
+# Interrupt bits of the scheduler and the adaptive loop in automatic mode. The logs place every
+# one of them and none is left open.
 IRQ_TRAIN_SKIP = 8
 IRQ_SLOT_CONFLICT = 9
 IRQ_WEAK = 10
@@ -32,10 +31,10 @@ IRQ_HO_DONE = 16
 IRQ_WEIGHTS_READY = 17
 IRQ_DEFER_ALARM = 18
 IRQ_VEL_ALARM = 19
-IRQ_OPEN_IN_AUTO = ((1 << IRQ_TRAIN_SKIP) | (1 << IRQ_SLOT_CONFLICT) | (1 << IRQ_HO_DEFER)
-                    | (1 << IRQ_DEFER_ALARM) | (1 << IRQ_VEL_ALARM))
-IRQ_PREDICTED_IN_AUTO = (1 << IRQ_WEAK) | (1 << IRQ_FALLBACK) | (1 << IRQ_HO_DONE) | (
-    1 << IRQ_WEIGHTS_READY)
+IRQ_OPEN_IN_AUTO = 0
+IRQ_PREDICTED_IN_AUTO = ((1 << IRQ_TRAIN_SKIP) | (1 << IRQ_SLOT_CONFLICT) | (1 << IRQ_WEAK)
+                         | (1 << IRQ_FALLBACK) | (1 << IRQ_HO_DEFER) | (1 << IRQ_HO_DONE)
+                         | (1 << IRQ_WEIGHTS_READY) | (1 << IRQ_DEFER_ALARM) | (1 << IRQ_VEL_ALARM))
 
 # Tracker
 TRK_PERIOD = 1 << 18
@@ -43,6 +42,9 @@ LOAD_OFFSET_MIN = 256
 LOAD_WITHIN = 64
 
 FILES = ("cmd.txt", "gen.txt", "discard.txt", "trk.txt")
+SCHEDULER_FILE = "ho.txt"
+PULSES = ("defer", "defer_alarm", "vel_alarm", "skip", "conflict", "corr_skip",
+          "corr_conflict")
 
 
 class AutoLogError(Exception):
@@ -76,10 +78,17 @@ class AutoLog:
         self.masts = []
         self.meas = []
         self.geo = []
+        self.predictions = []
+        self.pulses = {name: [] for name in PULSES}
+        self.windows = []
+        self.firsts = []
+        self.weak = {}
+        self.scheduler_logged = True
 
     @classmethod
     def read(cls, folder, n_beam, n_elem):
-        """Read the four files, or return None when the bench wrote none of them."""
+        """Read the four files, or return None when the bench wrote none of them. The
+        scheduler's file is needed only once automatic mode runs."""
         paths = [os.path.join(folder, name) for name in FILES]
         present = [os.path.isfile(path) for path in paths]
         if not any(present):
@@ -88,6 +97,10 @@ class AutoLog:
             missing = [path for path, here in zip(paths, present) if not here]
             raise AutoLogError("%s missing" % ", ".join(missing))
         log = cls(n_beam, n_elem)
+        scheduler = os.path.join(folder, SCHEDULER_FILE)
+        log.scheduler_logged = os.path.isfile(scheduler)
+        if log.scheduler_logged:
+            paths.append(scheduler)
         for path in paths:
             with open(path) as handle:
                 for number, line in enumerate(handle, 1):
@@ -98,7 +111,7 @@ class AutoLog:
 
     def _line(self, words, where):
         expected = {"Q": 9, "P": 5, "C": 6, "S": 5, "R": 3, "B": 3, "D": 3, "V": 6, "T": 3,
-                    "U": 7}
+                    "U": 7, "E": 2 + len(PULSES), "Y": 7, "Z": 3, "F": 7}
         kind = words[1] if len(words) > 1 else ""
         if kind == "W":
             size = 6 + 2 * self.n_elem
@@ -106,6 +119,8 @@ class AutoLog:
             size = 4 + self.n_beam
         elif kind == "G":
             size = 2 + 2 * self.n_beam
+        elif kind == "A":
+            size = 3 + 4 * self.n_beam
         else:
             size = expected.get(kind)
         if size is None or len(words) != size:
@@ -130,6 +145,20 @@ class AutoLog:
         elif kind == "V":
             self.meas.append((cycle, fields[0], fields[1], signed(fields[2], 16),
                               signed(fields[3], 32)))
+        elif kind == "A":
+            beams = [(fields[1 + 4 * b], signed(fields[2 + 4 * b], 16), fields[3 + 4 * b],
+                      fields[4 + 4 * b]) for b in range(self.n_beam)]
+            self.predictions.append((cycle, signed(fields[0], 32), beams))
+        elif kind == "E":
+            for name, flag in zip(PULSES, fields):
+                if flag:
+                    self.pulses[name].append(cycle)
+        elif kind == "Y":
+            self.windows.append((cycle,) + tuple(fields))
+        elif kind == "Z":
+            self.firsts.append((cycle, fields[0]))
+        elif kind == "F":
+            self.weak[(cycle, fields[0])] = (fields[1], signed(fields[2], 8), fields[3], fields[4])
         else:
             pairs = [(signed(fields[2 * b], 32), signed(fields[2 * b + 1], 32))
                      for b in range(self.n_beam)]
@@ -158,6 +187,13 @@ class AutoState:
                                if start <= c <= stop and any(t[0] == SRC_SW for t in takes))
         self.gen_marks = []
         self.gen_active = False
+        self.shadow_trace = []
+        self.events = []
+
+    def note_shadow(self, cycle, shadow):
+        """Record the shadow states whenever one of them changes."""
+        if not self.shadow_trace or self.shadow_trace[-1][1] != tuple(shadow):
+            self.shadow_trace.append((cycle, tuple(shadow)))
 
     def fail(self, cycle, what, expected, seen):
         self.faults.append((cycle, what, expected, seen))
@@ -202,11 +238,8 @@ def mast_changes(control, log, n_beam):
 
 
 def open_irq(control, first):
-    """Leave the scheduler's own interrupt bits open from INIT on, and place the events of the
-    logged solver results, ready marks and committed handovers."""
-    maybe = control.interrupts.maybe
-    for index in range(max(first - control.start, 0), len(maybe)):
-        maybe[index] |= IRQ_OPEN_IN_AUTO
+    """Place the interrupt events of automatic mode: the logged solver results, ready marks and
+    committed handovers, and the scheduler's and correlator's events, each judged first."""
     state = control.auto
     if state is None:
         return
@@ -219,7 +252,6 @@ def open_irq(control, first):
             continue
         if entry[3]:
             control.hw_event(IRQ_FALLBACK, cycle)
-            control.hw_event(IRQ_WEAK, cycle, sure=False)
     for cycle, items in state.log.gen.items():
         if start <= cycle <= stop and any(item[0] == "R" for item in items):
             control.hw_event(IRQ_WEIGHTS_READY, cycle)
@@ -233,8 +265,705 @@ def open_irq(control, first):
                 if len(rows):
                     control.hw_event(IRQ_HO_DONE, cycle + int(rows[0]))
                 break
+
+    # Weak results, and the events of the scheduler and the correlator
+    if not state.log.scheduler_logged:
+        state.fail(first, "automatic mode logs", SCHEDULER_FILE, "missing")
+    judge_weak(control, state)
+    events = SchedulerEvents(control, state)
+    events.run()
+    state.irq_counts = events.counts
     control.adapt.predicted_from = start
     control.nav.predicted_from = start
+
+
+# ---------------------------------------------------------------------------
+# Interrupt events of the solver, the scheduler and the correlator
+
+# The event outputs of the scheduler and the correlator pulse in the cycle after their event, as
+# the velocity alarm shows against its geo_valid and a skipped window against its take.
+SCHEDULER_LAG = 1
+CORRELATOR_LAG = 1
+
+# Cycles from a decision, a refused map, a new block or a boundary to the scheduler's event
+DECISION_WITHIN = 16
+RESPONSE_WITHIN = 8
+CHANGE_WITHIN = 8
+BOUNDARY_WITHIN = 32
+
+# Slack at the ends of a result in flight, a shadow state or a landed swap
+EDGE = 2
+
+# Scheduler and correlator rules
+SETTLE = 2
+DROP_LATE = 2
+CORR_LATE = 4
+SCHED_LATE = 32
+COUNT_MAX = 255
+
+# A q within this fraction of the weak threshold may be judged either way
+WEAK_MARGIN = 1.0 / 64
+
+REG_TRAIN_SPACING = 0x098
+REG_TRAIN_CFG = 0x20
+REG_LOAD = 0x09C
+REG_Q_THRESH = 0x0A0
+REG_HO_CFG = 0x0E4
+REG_HO_MARGIN = 0x0E8
+SHADOW_READY = 1
+SHADOW_QUEUED = 2
+
+
+class WriteTimeline:
+    """A register's value in each cycle, from its accepted writes."""
+
+    def __init__(self, events, addr, reset, field):
+        self.cycles = [-1]
+        self.values = [reset & field]
+        for event in events:
+            if event.kind == "W" and event.addr == addr and event.resp == 0:
+                self.cycles.append(event.cycle)
+                self.values.append(_merge(self.values[-1], event.data, event.strb, field))
+
+    def at(self, cycle):
+        return self.values[bisect.bisect_right(self.cycles, cycle) - 1]
+
+    def steady(self, first, last):
+        """Whether the value held from first to last."""
+        return self.at(first) == self.at(last) and not any(
+            first < c <= last for c in self.cycles[1:])
+
+
+def weak_verdict(h_words, h_exp, e_ref, energy, load, q_thresh, n_elem):
+    """1 when the weak test must hold, 0 when it cannot and None in between. A positive
+    semidefinite R bounds q between |h|^2 / (tr R + d) and |h|^2 / d."""
+    threshold = q_thresh / 2.0 ** 16 * e_ref
+    if threshold == 0:
+        return 0
+    if energy == 0 or load == 0:
+        return None
+    power = sum(signed(w & 0xFFFFFF, 24) ** 2 + signed(w >> 24, 24) ** 2 for w in h_words)
+    power *= 2.0 ** (2 * h_exp)
+    trace = energy / 64.0
+    loading = load / 2.0 ** 12 * trace / n_elem
+    if power / loading < threshold * (1 - WEAK_MARGIN):
+        return 1
+    if power / (trace + loading) > threshold * (1 + WEAK_MARGIN):
+        return 0
+    return None
+
+
+def judge_weak(control, state):
+    """Place WEAK_TRAIN for every logged result whose WEAK the bounds of q allow."""
+    import adapt_model
+
+    log = state.log
+    n_elem = log.n_elem
+    load = WriteTimeline(state.events, REG_LOAD, adapt_model.LOAD_RESET, 0xFFFF)
+    thresh = WriteTimeline(state.events, REG_Q_THRESH, adapt_model.Q_THRESH_RESET, 0xFFFF)
+    firsts = {}
+    for cycle, beam in log.firsts:
+        firsts.setdefault(beam, []).append(cycle)
+    bounded = 0
+    for entry in log.runs:
+        cycle = entry[0]
+        if entry[1] != "W" or not control.start <= cycle <= control.stop:
+            continue
+        beam, fallback = entry[2], entry[3]
+        label = "solver result of beam %d" % beam
+        inputs = log.weak.get((cycle, beam))
+        if inputs is None:
+            state.fail(cycle, label, "the weak test's inputs logged with it", "none")
+            continue
+        weak, h_exp, e_ref, energy = inputs
+        if weak and not fallback:
+            state.fail(cycle, label, "a fallback when WEAK is set", "adaptive weights")
+
+        # Bound q with the settings the solver sampled after res_valid
+        taken = [c for c in firsts.get(beam, []) if c < cycle]
+        sampled = taken[-1] + 1 if taken else cycle
+        if load.steady(sampled, cycle) and thresh.steady(sampled, cycle):
+            verdict = weak_verdict(entry[6 + n_elem:6 + 2 * n_elem], h_exp, e_ref, energy,
+                                   load.at(sampled), thresh.at(sampled), n_elem)
+            bounded += 1
+            if verdict is not None and verdict != weak:
+                state.fail(cycle, "%s, WEAK" % label, "%d from the bounds of q" % verdict, weak)
+        if weak:
+            control.hw_event(IRQ_WEAK, cycle)
+    state.weak_bounded = bounded
+
+
+class SchedulerEvents:
+    """The interrupt events of the scheduler and the correlator over one epoch. Each logged pulse
+    must be allowed by the rule of its event, and every event that a rule makes certain must
+    have been logged. The events are placed in their own cycles."""
+
+    def __init__(self, control, state):
+        import adapt_model
+        import nav_model
+
+        self.control = control
+        self.state = state
+        self.log = log = state.log
+        self.start, self.stop = start, stop = control.start, control.stop
+        self.n_beam = log.n_beam
+        self.trace = control.now_trace.astype(np.int64)
+        self.counts = {name: 0 for name in PULSES}
+        self.free = {name: [c for c in log.pulses[name] if start <= c <= stop + 1]
+                     for name in PULSES}
+
+        # Settings
+        events = state.events
+        _, _, reset, field = nav_model.HO_REGS[REG_HO_CFG]
+        self.ho_cfg = WriteTimeline(events, REG_HO_CFG, reset, field)
+        _, _, reset, field = nav_model.HO_REGS[REG_HO_MARGIN]
+        self.margin = WriteTimeline(events, REG_HO_MARGIN, reset, field)
+        self.offsets = [WriteTimeline(events, 0x100 + 0x40 * b + adapt_model.BEAM_FIRST, 0,
+                                      0xFFFFFFFF) for b in range(self.n_beam)]
+        self.train_cfg = [WriteTimeline(events, 0x100 + 0x40 * b + REG_TRAIN_CFG,
+                                        adapt_model.TRAIN_CFG_RESET, 0x03FFF1FF)
+                          for b in range(self.n_beam)]
+        self.spacing = WriteTimeline(events, REG_TRAIN_SPACING, adapt_model.TRAIN_SPACING_RESET,
+                                     0xFFFFFFFF)
+
+        # Logged predictions, masts, resets and timestamp loads
+        self.geo = [p for p in log.predictions if start <= p[0] <= stop]
+        self.geo_cycles = [p[0] for p in self.geo]
+        self.masts = [m for m in log.masts if start <= m[0] <= stop]
+        self.resets = [c for c in control.nav.ctl_resets if start <= c <= stop]
+        self.loads = [int(i) + start for i in np.nonzero(np.diff(self.trace) != 1)[0] + 1]
+        stamps = np.array(sorted(t for t in control.boundary_ts if t < 1 << 63), dtype=np.int64)
+        self.stamps = [int(t) for t in stamps]
+        self.boundaries = [int(i) + start for i in np.nonzero(np.isin(self.trace, stamps))[0]]
+
+        self._sessions()
+        self._assignments()
+        self._swaps()
+
+    # Helpers
+
+    def now(self, cycle):
+        return int(self.trace[min(max(cycle, self.start), self.stop) - self.start])
+
+    def cycle_of(self, stamp, after):
+        """First cycle from after on in which now is stamp, None when there is none."""
+        rows = np.nonzero(self.trace[max(after - self.start, 0):] == stamp)[0]
+        return int(rows[0]) + max(after, self.start) if len(rows) else None
+
+    def take(self, name, first, last):
+        """Remove and return the first logged pulse from first to last."""
+        pulses = self.free[name]
+        index = bisect.bisect_left(pulses, first)
+        if index < len(pulses) and pulses[index] <= last:
+            return pulses.pop(index)
+        return None
+
+    def seen(self, name, first, last):
+        return any(first <= c <= last for c in self.log.pulses[name])
+
+    def place(self, bit, name, cycle):
+        self.control.hw_event(bit, cycle)
+        self.counts[name] += 1
+
+    def geo_at(self, cycle):
+        index = bisect.bisect_right(self.geo_cycles, cycle) - 1
+        return self.geo[index] if index >= 0 else None
+
+    # The scheduler's sessions, roles and masts
+
+    def _sessions(self):
+        """INIT assignments from the scheduler's immediate maps, roles from its maps."""
+        applied = {}
+        for cycle, entries in self.control.applies:
+            for entry in entries:
+                applied[id(entry)] = cycle
+        self.inits = []
+        self.ends = sorted([c for c, auto, _, _ in self.masts if not auto] + self.resets)
+        self.switches = []
+        self.queued = []
+        changes = []
+        for cycle, _, cmd, reason in self.state.hw_commands:
+            if cmd.source != SRC_HANDOVER or cmd.kind != KIND_MAP:
+                continue
+            ports = [cmd.arg0 >> 2 * port & 3 for port in range(self.n_beam)]
+            if cmd.immediate:
+                self.inits.append(cycle)
+                changes.append((cycle, ports))
+                continue
+            if reason:
+                continue
+            done = None
+            if id(cmd) in applied:
+                done = self.cycle_of(cmd.ts, applied[id(cmd)])
+            if done is not None:
+                self.switches.append(done)
+                changes.append((done, ports))
+            else:
+                later = [c for c in self.control.cancel_cycles + self.ends if c > cycle]
+                done = min(later) if later else self.stop + 1
+            self.queued.append((cycle, done))
+        changes += [(c, None) for c in self.ends]
+        changes.sort(key=lambda change: change[0])
+        self.role_cycles = [c for c, _ in changes]
+        self.roles = [ports for _, ports in changes]
+        self.init_geo = {}
+        for cycle in self.inits:
+            index = bisect.bisect_right(self.geo_cycles, cycle) - 1
+            if index >= 0 and cycle - self.geo_cycles[index] <= CHANGE_WITHIN:
+                self.init_geo[cycle] = self.geo_cycles[index]
+        self.init_geos = set(self.init_geo.values())
+
+    def active(self, cycle):
+        inits = [c for c in self.inits if c <= cycle]
+        return bool(inits) and not any(inits[-1] < c <= cycle for c in self.ends)
+
+    def roles_at(self, cycle):
+        index = bisect.bisect_right(self.role_cycles, cycle) - 1
+        return self.roles[index] if index >= 0 else None
+
+    def handover_queued(self, cycle):
+        return any(first <= cycle <= last for first, last in self.queued)
+
+    def _assignments(self):
+        """(cycle, mast or None) of every mast change of each beam."""
+        self.assigned = [[(self.start, None)] for _ in range(self.n_beam)]
+        for cycle, auto, valid, masts in self.masts:
+            for beam in range(self.n_beam):
+                value = masts[beam] if auto and valid >> beam & 1 else None
+                if value != self.assigned[beam][-1][1]:
+                    self.assigned[beam].append((cycle, value))
+
+    def mast_of(self, beam, cycle):
+        """(assignment cycle, mast) of a beam in a cycle."""
+        changes = self.assigned[beam]
+        index = bisect.bisect_right([c for c, _ in changes], cycle) - 1
+        return changes[max(index, 0)]
+
+    def settled(self, beam, cycle):
+        first, mast = self.mast_of(beam, cycle)
+        if mast is None:
+            return False
+        lo = bisect.bisect_right(self.geo_cycles, first)
+        hi = bisect.bisect_right(self.geo_cycles, cycle)
+        return hi - lo >= SETTLE
+
+    def _swaps(self):
+        """Apply cycles of every swap of each beam."""
+        self.landed = [[] for _ in range(self.n_beam)]
+        for cycle, entries in self.control.applies:
+            mask = 0
+            for entry in entries:
+                if entry.kind == KIND_SWAP:
+                    mask |= entry.arg0
+            for beam in range(self.n_beam):
+                if mask >> beam & 1:
+                    self.landed[beam].append(cycle)
+        trace = self.state.shadow_trace
+        self.shadow_cycles = [c for c, _ in trace]
+        self.shadow_states = [states for _, states in trace]
+
+    def shadow_at(self, beam, cycle):
+        index = bisect.bisect_right(self.shadow_cycles, cycle) - 1
+        return self.shadow_states[index][beam] if index >= 0 else 0
+
+    def freed(self, beam, after):
+        """First cycle from after on in which the beam's shadow went from ready to free."""
+        previous = self.shadow_at(beam, after)
+        for cycle, states in zip(self.shadow_cycles, self.shadow_states):
+            if cycle <= after:
+                continue
+            if previous == SHADOW_READY and states[beam] == 0:
+                return cycle
+            previous = states[beam]
+        return None
+
+    # Results in flight
+
+    def busy(self, beam, first, last, certain):
+        """Whether a result of the beam was in flight in every (certain) or any cycle."""
+        for taken, release in self.flight[beam]:
+            if certain and taken + EDGE <= first and last <= release - EDGE:
+                return True
+            if not certain and taken - EDGE <= last and first <= release + EDGE:
+                return True
+        return False
+
+    def release(self, beam, taken):
+        """The cycle a taken window's result stops being in flight."""
+        resets = [c for c in self.resets if c > taken]
+        end = resets[0] if resets else self.stop + 1
+        firsts = [c for c, b in self.log.firsts if b == beam and taken < c < end]
+        if not firsts:
+            return end
+        first = firsts[0]
+        swaps = [c + 1 for c in self.landed[beam] if c >= first]
+        freed = self.freed(beam, first)
+        return min([end] + swaps[:1] + ([freed] if freed is not None else []))
+
+    # Correlator
+
+    def correlator(self):
+        """Judge every window request the correlator took, and its skip and refusal events."""
+        log = self.log
+        self.flight = [[] for _ in range(self.n_beam)]
+        self.windows = [[] for _ in range(self.n_beam)]
+        ends = {}
+        for cycle, beam, _, _, _ in log.meas:
+            ends.setdefault(beam, []).append(cycle)
+        lanes = []
+        for take, beam, t0, slot, _, _ in sorted(w for w in log.windows
+                                                  if self.start <= w[0] <= self.stop):
+            label = "window of beam %d taken in cycle %d" % (beam, take)
+            if beam >= self.n_beam:
+                self.state.fail(take, label, "a beam of the build", beam)
+                continue
+            now = self.now(take)
+            own = [lane for lane in lanes if lane[0] == beam]
+            others = [lane for lane in lanes if lane[0] != beam and lane[3] == slot]
+            open_sure = any(lane[1] < take < lane[2] for lane in own)
+            open_may = any(lane[1] < take <= lane[2] + 1 for lane in own)
+            busy_sure = self.busy(beam, take, take, True)
+            busy_may = self.busy(beam, take, take, False)
+            held_sure = any(lane[1] < take and now < lane[5] for lane in others)
+            held_may = any(lane[1] < take <= lane[2] + 1 for lane in others)
+            loading = any(take - 64 <= c <= take + 64 for c in self.loads)
+            late_sure = t0 < now + CORR_LATE and not loading
+            late_may = t0 < now + CORR_LATE + 1 or loading
+            lag = CORRELATOR_LAG
+            if self.take("corr_skip", take + lag, take + lag) is not None:
+                if not (open_may or busy_may):
+                    self.state.fail(take, label, "skipped only with a window open or BUSY set",
+                                    "TRAIN_SKIP")
+                self.place(IRQ_TRAIN_SKIP, "corr_skip", take)
+                continue
+            if self.take("corr_conflict", take + lag, take + lag) is not None:
+                if not held_may or open_sure or busy_sure:
+                    self.state.fail(take, label, "refused only on a slot another open window "
+                                    "holds", "SLOT_CONFLICT")
+                self.place(IRQ_SLOT_CONFLICT, "corr_conflict", take)
+                continue
+            if open_sure or busy_sure or held_sure:
+                self.state.fail(take, label, "skipped or refused (window open %d, BUSY %d, "
+                                "slot held %d)" % (open_sure, busy_sure, held_sure), "taken")
+            if self.take("corr_skip", take + DROP_LATE + lag, take + DROP_LATE + lag) is not None:
+                if not late_may:
+                    self.state.fail(take, label, "dropped only when T0 < now + %d" % CORR_LATE,
+                                    "dropped at T0 - now = %d" % (t0 - now))
+                self.place(IRQ_TRAIN_SKIP, "corr_skip", take + DROP_LATE)
+                self.flight[beam].append((take, take + DROP_LATE))
+                continue
+            if late_sure:
+                self.state.fail(take, label, "dropped with TRAIN_SKIP, T0 - now = %d" % (t0 - now),
+                                "kept")
+            done = [c for c in ends.get(beam, []) if c > take]
+            end = done[0] if done else self.stop + 1
+            # Keep the window's lane, with the tag up to which it surely holds its slot
+            length = self.train_cfg[beam].at(take) & 0x1FF
+            spacing = max(self.spacing.at(take), length + 64)
+            lanes = [lane for lane in lanes if lane[2] >= take - 1]
+            lanes.append((beam, take, end, slot, t0, t0 + spacing + length))
+            self.flight[beam].append((take, self.release(beam, take)))
+            self.windows[beam].append(take)
+
+        # Skips of armed windows whose tags a timestamp load moved past them
+        for cycle in list(self.free["corr_skip"]):
+            if any(cycle - 64 <= c <= cycle for c in self.loads):
+                self.free["corr_skip"].remove(cycle)
+                self.place(IRQ_TRAIN_SKIP, "corr_skip", cycle - CORRELATOR_LAG)
+
+    # Velocity alarm
+
+    def velocity(self):
+        """VEL_ALARM at the first geo_valid with a negative velocity while active."""
+        items = [(c, 0, "init") for c in self.inits] + [(c, 0, "end") for c in self.ends]
+        items += [(p[0], 1, "geo") for p in self.geo]
+        items.sort(key=lambda item: (item[0], item[1]))
+        alarm = False
+        self.vel_alarm = []
+        velocities = dict((p[0], p[1]) for p in self.geo)
+        for cycle, _, kind in items:
+            if kind == "init" and alarm is not False and alarm == self.init_geo.get(cycle):
+                continue
+            if kind != "geo":
+                if alarm is not False:
+                    self.vel_alarm.append((alarm, cycle))
+                alarm = False
+                continue
+            if velocities[cycle] >= 0 or alarm is not False:
+                continue
+            pulse = self.take("vel_alarm", cycle + SCHEDULER_LAG, cycle + SCHEDULER_LAG)
+            if cycle in self.init_geos:
+                # The INIT's own geo_valid may be judged before or after the roles are assigned
+                if pulse is not None:
+                    self.place(IRQ_VEL_ALARM, "vel_alarm", cycle)
+                    alarm = cycle
+                continue
+            if not self.active(cycle):
+                if pulse is not None:
+                    self.state.fail(cycle, "VEL_ALARM", "only while the scheduler is active",
+                                    "raised")
+                continue
+            if pulse is None:
+                self.state.fail(cycle, "VEL_ALARM at geo_valid with velocity %d" %
+                                velocities[cycle], "raised", "not raised")
+            self.place(IRQ_VEL_ALARM, "vel_alarm", cycle)
+            alarm = cycle
+        if alarm is not False:
+            self.vel_alarm.append((alarm, self.stop + 1))
+
+    def frozen(self, cycle):
+        return any(first <= cycle < last for first, last in self.vel_alarm)
+
+    # Slot conflicts of the scheduler
+
+    def blocked_at(self, cycle):
+        """Beams blocked by a higher-ranked settled beam on the same slot."""
+        ports = self.roles_at(cycle)
+        geo = self.geo_at(cycle)
+        if ports is None or geo is None or not self.active(cycle):
+            return frozenset()
+        ranked = [b for b in ports if self.settled(b, cycle)]
+        blocked = set()
+        for index, beam in enumerate(ranked):
+            if any(geo[2][beam][0] == geo[2][other][0] for other in ranked[:index]):
+                blocked.add(beam)
+        return frozenset(blocked)
+
+    def conflicts(self):
+        """SLOT_CONFLICT whenever a beam becomes blocked, at a geo_valid or a role switch."""
+        points = sorted(set(self.geo_cycles) | set(self.switches) | set(self.inits)
+                        | set(self.ends))
+        blocked = frozenset()
+        self.blocked = []
+        changes = []
+        for cycle in points:
+            now_blocked = self.blocked_at(cycle)
+            if now_blocked - blocked:
+                changes.append(cycle)
+            blocked = now_blocked
+            self.blocked.append((cycle, blocked))
+        self.blocked_cycles = [c for c, _ in self.blocked]
+
+        # The geo_valid of an INIT assigns new masts instead, so its block need not be raised
+        for cycle in changes:
+            if cycle in self.init_geos:
+                continue
+            if not self.seen("conflict", cycle + SCHEDULER_LAG, cycle + SCHEDULER_LAG
+                             + CHANGE_WITHIN):
+                self.state.fail(cycle, "SLOT_CONFLICT of the scheduler", "a beam newly blocked "
+                                "raises it", "not raised")
+        for pulse in list(self.free["conflict"]):
+            cycle = pulse - SCHEDULER_LAG
+            if not any(cycle - CHANGE_WITHIN <= c <= cycle for c in changes):
+                self.state.fail(cycle, "SLOT_CONFLICT of the scheduler", "only when two served "
+                                "masts share a slot and a beam becomes blocked", "raised")
+            self.free["conflict"].remove(pulse)
+            self.place(IRQ_SLOT_CONFLICT, "conflict", cycle)
+
+    def blocked_beams(self, cycle):
+        index = bisect.bisect_right(self.blocked_cycles, cycle) - 1
+        return self.blocked[index][1] if index >= 0 else frozenset()
+
+    # Handover deferrals and the deferral alarm
+
+    def readiness(self, beam, cycle):
+        """True, False or None: whether a spare is ready for handover in a cycle."""
+        first, mast = self.mast_of(beam, cycle)
+        if mast is None:
+            return False
+        sure = [c for c in self.landed[beam] if first + EDGE < c < cycle - EDGE]
+        maybe = [c for c in self.landed[beam] if first - EDGE <= c <= cycle + EDGE]
+        states = [self.shadow_at(beam, c) in (SHADOW_READY, SHADOW_QUEUED)
+                  for c in range(first - EDGE, first + EDGE + 1)]
+        held_sure = all(states) or self.busy(beam, first, first, True)
+        held_may = any(states) or self.busy(beam, first, first, False)
+        if len(sure) >= (2 if held_may else 1):
+            return True
+        if len(maybe) < (2 if held_sure else 1):
+            return False
+        return None
+
+    def decisions(self):
+        """(geo_valid cycle, boundary, outcome) of every handover decision: "defer" when it
+        must defer, "allowed" when it may, None when it must not."""
+        import nav_model
+
+        decided = set()
+        made = []
+        loads = list(self.loads)
+        for cycle, vel, beams in self.geo:
+            while loads and loads[0] <= cycle:
+                loads.pop(0)
+                decided = set()
+            now = self.now(cycle)
+            for stamp in self.stamps:
+                if not now + 64 <= stamp <= now + 2048 or stamp in decided:
+                    continue
+                decided.add(stamp)
+                if cycle in self.init_geos:
+                    made.append((cycle, stamp, "allowed"))
+                    continue
+                if not self.active(cycle) or self.frozen(cycle) or self.handover_queued(cycle):
+                    made.append((cycle, stamp, None))
+                    continue
+                ports = self.roles_at(cycle)
+                ahead = ports[0]
+                _, mast = self.mast_of(ahead, cycle)
+                past = nav_model.handover_past(beams[ahead][1], beams[ahead][2], vel, stamp, now,
+                                               self.margin.at(cycle))
+                spares = [b for b in ports[2:] if mast is not None and
+                          self.mast_of(b, cycle)[1] == mast + 1]
+                ready = self.readiness(spares[0], cycle) if spares else False
+                outcome = None
+                if past and ready is False:
+                    outcome = "defer"
+                elif past and ready is None:
+                    outcome = "allowed"
+                made.append((cycle, stamp, outcome))
+        return made
+
+    def deferrals(self):
+        """HO_DEFER after a decision without a ready next spare or on a refused map."""
+        defers = []
+        required = []
+        for cycle, _, outcome in self.decisions():
+            if outcome is not None:
+                required.append((cycle, outcome))
+        refused = [c for c, _, cmd, reason in self.state.hw_commands if reason and
+                   cmd.source == SRC_HANDOVER and cmd.kind == KIND_MAP and not cmd.immediate]
+        for cycle in refused:
+            pulse = self.take("defer", cycle + SCHEDULER_LAG,
+                              cycle + SCHEDULER_LAG + RESPONSE_WITHIN)
+            if pulse is None:
+                self.state.fail(cycle, "HO_DEFER after the refused handover map", "raised",
+                                "not raised")
+                continue
+            defers.append(pulse - SCHEDULER_LAG)
+        for cycle, outcome in required:
+            pulse = self.take("defer", cycle + SCHEDULER_LAG,
+                              cycle + SCHEDULER_LAG + DECISION_WITHIN)
+            if pulse is None and outcome == "defer":
+                self.state.fail(cycle, "HO_DEFER at the decision of geo_valid", "raised, no ready "
+                                "next spare", "not raised")
+            if pulse is not None:
+                defers.append(pulse - SCHEDULER_LAG)
+        for pulse in self.free["defer"]:
+            self.state.fail(pulse - SCHEDULER_LAG, "HO_DEFER", "only after a decision without a "
+                            "ready next spare, or a refused map", "raised")
+            defers.append(pulse - SCHEDULER_LAG)
+        self.free["defer"] = []
+        defers.sort()
+        for cycle in defers:
+            self.place(IRQ_HO_DEFER, "defer", cycle)
+        return defers
+
+    def alarms(self, defers):
+        """DEFER_ALARM at the deferral that brings DEFER_CNT to a nonzero DEFER_LIMIT."""
+        items = [(c, 0, "clear") for c in self.inits + self.ends]
+        items += [(c + 1, 0, "count") for c in self.switches]
+        items += [(c, 1, "defer") for c in defers]
+        items.sort(key=lambda item: (item[0], item[1]))
+        count = 0
+        alarm = False
+        for cycle, _, kind in items:
+            if kind == "clear":
+                count, alarm = 0, False
+                continue
+            if kind == "count":
+                count = 0
+                continue
+            count = min(COUNT_MAX, count + 1)
+            limit = self.ho_cfg.at(cycle) >> 8 & 0xFF
+            if not limit or count != limit:
+                continue
+            pulse = self.take("defer_alarm", cycle + SCHEDULER_LAG, cycle + SCHEDULER_LAG)
+            if pulse is None and not alarm:
+                self.state.fail(cycle, "DEFER_ALARM at DEFER_CNT %d" % count, "raised",
+                                "not raised")
+            if pulse is not None or not alarm:
+                self.place(IRQ_DEFER_ALARM, "defer_alarm", cycle)
+            alarm = True
+        for pulse in self.free["defer_alarm"]:
+            self.state.fail(pulse - SCHEDULER_LAG, "DEFER_ALARM", "only at the deferral that "
+                            "reaches DEFER_LIMIT", "raised")
+        self.free["defer_alarm"] = []
+
+    # Training windows the scheduler skips
+
+    def window_start(self, beam, boundary, cycle):
+        geo = self.geo_at(cycle)
+        if geo is None:
+            return None
+        delay = geo[2][beam][3]
+        return self.now(boundary) + self.offsets[beam].at(boundary) + ((delay + 128) >> 8) - 8
+
+    def skip_cause(self, boundary, cycle):
+        """Whether a beam serving a mast at a boundary had a reason to skip by a cycle."""
+        for beam in range(self.n_beam):
+            if self.mast_of(beam, boundary)[1] is None:
+                continue
+            if self.busy(beam, boundary - EDGE, cycle, False):
+                return True
+            start = self.window_start(beam, boundary, cycle)
+            if start is not None and start < self.now(cycle) + SCHED_LATE + 1:
+                return True
+        index = bisect.bisect_left(self.boundaries, boundary) - 1
+        previous = self.boundaries[index] if index >= 0 else self.start
+        return any(previous < c <= boundary for c in self.resets)
+
+    def due(self, beam, boundary):
+        first, _ = self.mast_of(beam, boundary)
+        windows = [c for c in self.windows[beam] if first < c < boundary]
+        if not windows:
+            return True
+        interval = max(self.ho_cfg.at(boundary) & 0xFF, 1)
+        passed = (bisect.bisect_right(self.boundaries, boundary)
+                  - bisect.bisect_right(self.boundaries, windows[-1]))
+        return passed >= interval
+
+    def skips(self):
+        """TRAIN_SKIP of the scheduler in the cycles after a boundary."""
+        for pulse in list(self.free["skip"]):
+            cycle = pulse - SCHEDULER_LAG
+            index = bisect.bisect_right(self.boundaries, cycle) - 1
+            boundary = self.boundaries[index] if index >= 0 else None
+            if boundary is None or cycle - boundary > BOUNDARY_WITHIN or \
+                    not self.skip_cause(boundary, cycle):
+                self.state.fail(cycle, "TRAIN_SKIP of the scheduler", "only after a boundary, for "
+                                "a result in flight or a window start already passed", "raised")
+            self.free["skip"].remove(pulse)
+            self.place(IRQ_TRAIN_SKIP, "skip", cycle)
+
+        # Every due beam with a result in flight or a start already passed must skip
+        for boundary in self.boundaries:
+            if not self.active(boundary) or boundary in self.inits:
+                continue
+            last = boundary + BOUNDARY_WITHIN
+            skipping = []
+            for beam in range(self.n_beam):
+                if not self.settled(beam, boundary) or beam in self.blocked_beams(boundary) or \
+                        not self.due(beam, boundary):
+                    continue
+                start = self.window_start(beam, boundary, boundary)
+                late = start is not None and start < self.now(boundary) + SCHED_LATE
+                if late or self.busy(beam, boundary, last, True):
+                    skipping.append(beam)
+            if skipping and not self.seen("skip", boundary + SCHEDULER_LAG, last + SCHEDULER_LAG):
+                self.state.fail(boundary, "TRAIN_SKIP at the boundary", "raised for beams %s" %
+                                skipping, "not raised")
+
+    def run(self):
+        self.correlator()
+        self.velocity()
+        self.conflicts()
+        self.alarms(self.deferrals())
+        self.skips()
+
+        # Every pulse left over had no rule to allow it
+        for name in PULSES:
+            for pulse in self.free[name]:
+                self.state.fail(pulse, "event output %s" % name, "a pulse that a rule allows",
+                                "a pulse")
 
 
 def check_commands(control, state, params):
@@ -331,6 +1060,7 @@ def finish(control, params, events):
     state = control.auto
     state.control = control
     state.params = params
+    state.events = events
     control.settings["MAST"] = mast_changes(control, state.log, params.n_beam)
     modelled = sorted(c for c in control.pushes if state.start <= c <= state.stop)
     if modelled != state.sw_takes:
@@ -349,6 +1079,11 @@ def compare(prediction, tally, log=None):
               "%d tracker loads against the loop, %d generator ready marks, %d banks judged" % (
                   len(state.hw_commands), getattr(state, "loads_checked", 0),
                   len(state.gen_marks), state.banks_checked))
+        counts = getattr(state, "irq_counts", None)
+        if counts is not None:
+            print("check: automatic mode: events placed after their rules: %s, %d WEAK tests "
+                  "bounded" % (", ".join("%s %d" % item for item in counts.items()),
+                               getattr(state, "weak_bounded", 0)))
         for fault in state.faults:
             tally.fail(*fault)
         if not state.faults:

@@ -22,7 +22,7 @@ SLVERR = 2
 IRQ_NAV_STALE = 12
 IRQ_NAV_ALARM = 13
 IRQ_NAV_REJECT = 15
-# Interrupt bits of the scheduler and tracker, open once automatic mode runs
+# Interrupt bits of the scheduler, open in automatic mode unless its logs place them
 IRQ_HANDOVER = (1 << 8) | (1 << 9) | (1 << 14) | (1 << 16) | (1 << 18) | (1 << 19)
 
 # Register window offsets: name, type, reset, field mask
@@ -606,7 +606,7 @@ class NavRegs:
         if not self.auto(cycle):
             return 0
         if getattr(self, "predicted_from", None) is not None and cycle >= self.predicted_from:
-            return IRQ_HANDOVER & ~(1 << 16)
+            return 0
         return IRQ_HANDOVER
 
 

@@ -3,6 +3,7 @@
 import math
 import os
 import sys
+import types
 
 import numpy as np
 
@@ -159,6 +160,16 @@ def test_scheduler_roles_and_maps():
     assert nav.initial_roles(0, 3) == [(2, 0), (3, None), (1, 1)]
     assert nav.scheduler_map(0, 1, [2, 3], 4) == 0x03E40FE4
     assert nav.scheduler_map(2, 0, [3, 1], 4) == 0x03720F72
+
+
+def test_scheduler_bits_left_to_the_logs():
+    # From INIT on the scheduler's bits are open until its logged events place them
+    regs = nav.NavRegs(types.SimpleNamespace(n_beam=4, n_mast=64), 0, [])
+    regs.auto_from = 100
+    assert regs.int_stat_mask(99) == 0
+    assert regs.int_stat_mask(100) == nav.IRQ_HANDOVER
+    regs.predicted_from = 0
+    assert regs.int_stat_mask(100) == 0
 
 
 def test_inputs_end_at_samples_until(tmp_path):

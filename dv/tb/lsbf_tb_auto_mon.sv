@@ -61,6 +61,10 @@ module lsbf_tb_gen_mon #(
     input logic                        sol_valid,
     input logic [                 1:0] sol_beam,
     input logic                        sol_fallback,
+    input logic                        sol_weak,
+    input logic [        8*N_BEAM-1:0] h_exp,
+    input logic [       48*N_BEAM-1:0] e_ref,
+    input logic [       48*N_BEAM-1:0] snap_energy,
     input logic [48*N_BEAM*N_ELEM-1:0] w_flat,
     input logic [48*N_BEAM*N_ELEM-1:0] h_flat,
     input logic [       32*N_BEAM-1:0] theta_ref,
@@ -109,6 +113,8 @@ module lsbf_tb_gen_mon #(
         for (int e = 0; e < N_ELEM; e++)
           line = {line, $sformatf(" %012h", h_flat[48*(sol_beam*N_ELEM+e)+:48])};
         $fdisplay(fd, "%s", line);
+        $fdisplay(fd, "%0h F %0h %0h %02h %012h %012h", tb_lsbf.u_log.obs_cyc, sol_beam, sol_weak,
+                  h_exp[8*sol_beam+:8], e_ref[48*sol_beam+:48], snap_energy[48*sol_beam+:48]);
       end
       if (resteer_req !== '0) $fdisplay(fd, "%0h T %0h", tb_lsbf.u_log.obs_cyc, resteer_req);
       for (int b = 0; b < N_BEAM; b++)
@@ -198,6 +204,68 @@ module lsbf_tb_trk_mon #(
   end
 endmodule
 
+// The scheduler's events and predictions, and the correlator's windows and events
+module lsbf_tb_ho_mon #(
+    parameter int N_BEAM = 4
+) (
+    input logic                 clk,
+    input logic                 geo_valid,
+    input logic [         31:0] geo_vel,
+    input logic [ 2*N_BEAM-1:0] geo_slot,
+    input logic [16*N_BEAM-1:0] geo_u,
+    input logic [32*N_BEAM-1:0] geo_range,
+    input logic [32*N_BEAM-1:0] geo_delay,
+    input logic                 ev_ho_defer,
+    input logic                 ev_defer_alarm,
+    input logic                 ev_vel_alarm,
+    input logic                 ev_ho_train_skip,
+    input logic                 ev_ho_slot_conflict,
+    input logic                 treq_valid,
+    input logic                 treq_ready,
+    input logic [          1:0] treq_beam,
+    input logic [         63:0] treq_start,
+    input logic [          1:0] treq_slot,
+    input logic                 treq_lag_set,
+    input logic [          3:0] treq_lag,
+    input logic                 res_valid,
+    input logic [          1:0] res_beam,
+    input logic                 ev_train_skip,
+    input logic                 ev_slot_conflict
+);
+  int fd = 0;
+
+  initial fd = lsbf_tb_open_log("ho.txt");
+  final if (fd != 0) $fclose(fd);
+
+  always @(posedge clk) begin
+    string line;
+    logic [6:0] events;
+    if (fd != 0 && tb_lsbf.u_log.obs_started) begin
+      // Log every prediction the scheduler reads
+      if (geo_valid === 1'b1) begin
+        line = $sformatf("%0h A %08h", tb_lsbf.u_log.obs_cyc, geo_vel);
+        for (int b = 0; b < N_BEAM; b++)
+          line = {line, $sformatf(" %0h %04h %08h %08h", geo_slot[2*b+:2], geo_u[16*b+:16],
+                                  geo_range[32*b+:32], geo_delay[32*b+:32])};
+        $fdisplay(fd, "%s", line);
+      end
+
+      // Log the events of both units, the scheduler's first
+      events = {ev_slot_conflict, ev_train_skip, ev_ho_slot_conflict, ev_ho_train_skip,
+                ev_vel_alarm, ev_defer_alarm, ev_ho_defer};
+      if (events !== '0)
+        $fdisplay(fd, "%0h E %0h %0h %0h %0h %0h %0h %0h", tb_lsbf.u_log.obs_cyc, events[0],
+                  events[1], events[2], events[3], events[4], events[5], events[6]);
+
+      // Log the windows the correlator takes and its first-sequence results
+      if (treq_valid === 1'b1 && treq_ready === 1'b1)
+        $fdisplay(fd, "%0h Y %0h %016h %0h %0h %0h", tb_lsbf.u_log.obs_cyc, treq_beam, treq_start,
+                  treq_slot, treq_lag_set, treq_lag);
+      if (res_valid === 1'b1) $fdisplay(fd, "%0h Z %0h", tb_lsbf.u_log.obs_cyc, res_beam);
+    end
+  end
+endmodule
+
 bind lsbf_sequencer lsbf_tb_seq_mon #(
     .N_BEAM(N_BEAM)
 ) u_seq_mon (
@@ -224,6 +292,10 @@ bind lsbf_coef_gen lsbf_tb_gen_mon #(
     .sol_valid      (sol_valid),
     .sol_beam       (sol_beam),
     .sol_fallback   (sol_fallback),
+    .sol_weak       (lsbf_top.u_solver.sol_weak),
+    .h_exp          (lsbf_top.u_correlator.h_exp),
+    .e_ref          (lsbf_top.u_correlator.e_ref),
+    .snap_energy    (lsbf_top.u_correlator.snap_energy),
     .w_flat         (lsbf_top.u_solver.w_all),
     .h_flat         (lsbf_top.u_correlator.h_lanes),
     .theta_ref      (theta_ref),
@@ -265,4 +337,32 @@ bind lsbf_tracker lsbf_tb_trk_mon #(
     .geo_rate       (geo_rate),
     .beam_mast      (beam_mast),
     .beam_mast_valid(beam_mast_valid)
+);
+
+bind lsbf_handover lsbf_tb_ho_mon #(
+    .N_BEAM(N_BEAM)
+) u_ho_mon (
+    .clk                (clk),
+    .geo_valid          (geo_valid),
+    .geo_vel            (geo_vel),
+    .geo_slot           (geo_slot),
+    .geo_u              (geo_u),
+    .geo_range          (geo_range),
+    .geo_delay          (geo_delay),
+    .ev_ho_defer        (ev_ho_defer),
+    .ev_defer_alarm     (ev_defer_alarm),
+    .ev_vel_alarm       (ev_vel_alarm),
+    .ev_ho_train_skip   (ev_ho_train_skip),
+    .ev_ho_slot_conflict(ev_ho_slot_conflict),
+    .treq_valid         (lsbf_top.u_correlator.treq_valid),
+    .treq_ready         (lsbf_top.u_correlator.treq_ready),
+    .treq_beam          (lsbf_top.u_correlator.treq_beam),
+    .treq_start         (lsbf_top.u_correlator.treq_start),
+    .treq_slot          (lsbf_top.u_correlator.treq_slot),
+    .treq_lag_set       (lsbf_top.u_correlator.treq_lag_set),
+    .treq_lag           (lsbf_top.u_correlator.treq_lag),
+    .res_valid          (lsbf_top.u_correlator.res_valid),
+    .res_beam           (lsbf_top.u_correlator.res_beam),
+    .ev_train_skip      (lsbf_top.u_correlator.ev_train_skip),
+    .ev_slot_conflict   (lsbf_top.u_correlator.ev_slot_conflict)
 );
