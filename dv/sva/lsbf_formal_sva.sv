@@ -262,6 +262,97 @@ module lsbf_seq_apply_sva #(
       (rsp_reason == `LSBF_REASON_LATE || rsp_reason == `LSBF_REASON_INVALID ||
                rsp_reason == `LSBF_REASON_STALE));
 
+  // Apply nothing but live entries that leave the queue
+  // An entry held at a cancel is dead from then on, found by its value, until a command of the
+  // same value is accepted again. The apply outputs of a cycle may carry only the live entries
+  // that left the queue in the cycle before, so a cancelled entry never lands, even where a
+  // later time base reaches its timestamp, and an entry that is not yet due stays out.
+  logic dead[logic [ENT_W-1:0]];
+  logic [N_BEAM*(2+FREQ_W+RATE_W)+MAP_W:0] live_apply_q;
+
+  always @(posedge clk) begin
+    logic [N_BEAM-1:0] swap;
+    logic [N_BEAM-1:0] nco;
+    logic [FREQ_W*N_BEAM-1:0] freq;
+    logic [RATE_W*N_BEAM-1:0] rate;
+    logic map;
+    logic [MAP_W-1:0] map_word;
+    logic [ENT_W-1:0] entry;
+    logic live;
+    int beam;
+    if (!rst_n) begin
+      dead.delete();
+      live_apply_q <= '0;
+    end else begin
+      // Gather the live entries that leave, in queue order, so the last NCO load and map win
+      swap = '0;
+      nco = '0;
+      freq = '0;
+      rate = '0;
+      map = 1'b0;
+      map_word = '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        entry = queue_entry_reg[i*ENT_W+:ENT_W];
+        beam  = int'(entry[BEAM+:2]);
+        live  = queue_valid_reg[i] && !dead.exists(entry);
+        if (live && due(entry, ts_now, load_next, cancel_all)) begin
+          if (entry[OP]) swap = swap | entry[ARG0+:N_BEAM];
+          if (entry[OP+1] && beam < N_BEAM) begin
+            nco[beam] = 1'b1;
+            freq[beam*FREQ_W+:FREQ_W] = entry[ARG0+:FREQ_W];
+            rate[beam*RATE_W+:RATE_W] = entry[ARG1+:RATE_W];
+          end
+          if (entry[OP+2]) begin
+            map = 1'b1;
+            map_word = entry[ARG0+:MAP_W];
+          end
+        end
+      end
+      live_apply_q <= {swap, nco, freq, rate, map, map_word};
+
+      // Mark what a cancel removes, then revive a value accepted again
+      if (cancel_all) begin
+        if (ins_valid_reg) dead[ins_entry_reg] = 1'b1;
+        for (int i = 0; i < DEPTH; i++) begin
+          if (queue_valid_reg[i]) dead[queue_entry_reg[i*ENT_W+:ENT_W]] = 1'b1;
+        end
+      end
+      if (accept && dead.exists(take_entry)) dead.delete(take_entry);
+    end
+  end
+
+  // Whether the apply outputs carry only what the live entries allow
+  function automatic logic live_only(input logic [N_BEAM*(2+FREQ_W+RATE_W)+MAP_W:0] outputs,
+                                     input logic [N_BEAM*(2+FREQ_W+RATE_W)+MAP_W:0] allowed);
+    logic [N_BEAM-1:0] swap;
+    logic [N_BEAM-1:0] nco;
+    logic [FREQ_W*N_BEAM-1:0] freq;
+    logic [RATE_W*N_BEAM-1:0] rate;
+    logic map;
+    logic [MAP_W-1:0] map_word;
+    logic [N_BEAM-1:0] live_swap;
+    logic [N_BEAM-1:0] live_nco;
+    logic [FREQ_W*N_BEAM-1:0] live_freq;
+    logic [RATE_W*N_BEAM-1:0] live_rate;
+    logic live_map;
+    logic [MAP_W-1:0] live_map_word;
+    logic ok;
+    {swap, nco, freq, rate, map, map_word} = outputs;
+    {live_swap, live_nco, live_freq, live_rate, live_map, live_map_word} = allowed;
+    ok = (swap & ~live_swap) == '0 && (nco & ~live_nco) == '0 && (!map || live_map);
+    for (int b = 0; b < N_BEAM; b++) begin
+      if (nco[b] && (freq[b*FREQ_W+:FREQ_W] != live_freq[b*FREQ_W+:FREQ_W] ||
+                     rate[b*RATE_W+:RATE_W] != live_rate[b*RATE_W+:RATE_W])) begin
+        ok = 1'b0;
+      end
+    end
+    if (map && map_word != live_map_word) ok = 1'b0;
+    return ok;
+  endfunction
+
+  a_applied_live_only :
+  assert property (@(posedge clk) disable iff (!rst_n) live_only(apply_out, live_apply_q));
+
   // Leave the next assertion out of the Verilator benches, because version 5.052 cannot carry
   // a local variable through the repetition
 `ifndef VERILATOR

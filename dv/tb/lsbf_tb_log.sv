@@ -131,6 +131,8 @@ module lsbf_tb_log #(
   logic prev_b_done = 1'b0;
   logic prev_rvalid = 1'b0;
   logic prev_r_done = 1'b0;
+  logic aw_taken = 1'b0;
+  logic w_taken = 1'b0;
 
   int write_count = 0;
   int read_count = 0;
@@ -326,10 +328,24 @@ module lsbf_tb_log #(
         $fdisplay(fd_nav, "%0h %0h %040h", cyc, s_nav_tready, s_nav_tdata);
 
       // Follow the AXI handshakes
-      if (s_axil_awvalid && s_axil_awready) aw_addr = s_axil_awaddr;
+      if (s_axil_awvalid && s_axil_awready) begin
+        aw_addr  = s_axil_awaddr;
+        aw_taken = 1'b1;
+      end
       if (s_axil_wvalid && s_axil_wready) begin
-        w_data = s_axil_wdata;
-        w_strb = s_axil_wstrb;
+        w_data  = s_axil_wdata;
+        w_strb  = s_axil_wstrb;
+        w_taken = 1'b1;
+      end
+
+      // Log the cycle in which a write's address and data have both been taken
+      if (!rst_n) begin
+        aw_taken = 1'b0;
+        w_taken  = 1'b0;
+      end else if (aw_taken && w_taken) begin
+        $fdisplay(fd_ev, "%0h A %04h", cyc, aw_addr);
+        aw_taken = 1'b0;
+        w_taken  = 1'b0;
       end
       if (s_axil_arvalid && s_axil_arready) ar_addr = s_axil_araddr;
       b_rise = s_axil_bvalid && (!prev_bvalid || prev_b_done);

@@ -640,6 +640,238 @@ task automatic bnd_test_publish(input int part);
   if (checked < trials / 2) bnd_fail($sformatf("only %0d of %0d banks judged", checked, trials));
 endtask
 
+// Software pushes across a timestamp load
+
+localparam int BND_REASON_STALE = 5;
+
+// T of a push ahead of now at its judgement, and the backward step of a load, which keeps T
+// ahead on the loaded time base so that a push taken there lands
+localparam int BND_PUSH_LEAD = 200;
+localparam int BND_PUSH_BACK = 300;
+
+// Outcomes of a push whose judgement meets a load
+localparam int BND_NEW_EPOCH = 0;
+localparam int BND_STALE = 1;
+localparam int BND_CANCELLED = 2;
+
+int bnd_push_trials = 0;
+int bnd_push_lat = -1;
+int bnd_push_seen[3] = '{0, 0, 0};
+
+function automatic string bnd_kind_name(input int kind);
+  case (kind)
+    CTL_KIND_SWAP: return "swap";
+    CTL_KIND_NCO: return "NCO load";
+    default: return "map change";
+  endcase
+endfunction
+
+function automatic string bnd_outcome_name(input int outcome);
+  case (outcome)
+    BND_NEW_EPOCH: return "taken on the loaded base";
+    BND_STALE: return "stale";
+    default: return "cancelled by the load";
+  endcase
+endfunction
+
+// Outcome of a push planned in cycle p and judged in j, for a load cycle l
+function automatic int bnd_push_outcome(input longint p, input longint j, input longint l);
+  if (l <= p) return BND_NEW_EPOCH;
+  if (l <= j) return BND_STALE;
+  return BND_CANCELLED;
+endfunction
+
+// Beam 0's shadow ready for a swap, or free when the trial marks it itself
+task automatic bnd_push_shadow(input bit want_ready);
+  logic [31:0] state;
+  forever begin
+    bnd_shadow_word(state);
+    ctl_master[0] = int'(state[16]);
+    if (state[1:0] == 2'(CTL_READY) || state[1:0] == 2'(CTL_FREE)) break;
+    wait_cycles(8);
+  end
+  if (state[1:0] == 2'(CTL_FREE)) begin
+    ctl_write_shadow(0, 1, '0, 9 + bnd_push_trials % 3);
+    if (want_ready) ctl_wr(CTL_REG_SHADOW_CTRL, 32'd1);
+  end
+endtask
+
+// Cycle in which a push starts, from the first cycle c of a control-plane reset that holds it.
+// A swap first marks its shadow ready again, after the reset has freed it.
+function automatic longint unsigned bnd_push_held_start(input int kind, input longint unsigned c);
+  return c + ((kind == CTL_KIND_SWAP) ? 9 : 2);
+endfunction
+
+// Cycles from a push's planning cycle to its judgement
+function automatic int bnd_push_wait(input int kind, input bit held);
+  if (!held) return 0;
+  return CTL_RST_LEN - int'(bnd_push_held_start(kind, 0)) - bnd_push_lat + CTL_JUDGE_BEFORE_B;
+endfunction
+
+// One push across a load whose load cycle is offset cycles after the push's planning cycle. A
+// held push is written in a control-plane reset, which takes no command until its end, so it
+// waits there from its planning cycle to its judgement.
+task automatic bnd_push_trial(input int kind, input int offset, input bit forward,
+                              input bit held);
+  logic [63:0] t;
+  logic [63:0] old_now;
+  logic [63:0] target;
+  logic [31:0] arg0;
+  logic [31:0] map_before;
+  logic [31:0] freq_before;
+  logic [31:0] cancels;
+  logic [31:0] after;
+  logic [31:0] status;
+  logic [31:0] state;
+  logic [31:0] data;
+  longint unsigned c;
+  longint unsigned s;
+  longint p;
+  longint j;
+  longint l;
+  int beam;
+  int reason;
+  int outcome;
+
+  // Nothing queued, beam 0's shadow ready or free
+  if (kind == CTL_KIND_SWAP) bnd_push_shadow(!held);
+  ctl_rd(CTL_REG_BEAM_MAP, map_before);
+  beam = (kind == CTL_KIND_NCO) ? N_BEAM - 1 : 0;
+  ctl_rd(ctl_beam_reg(beam, CTL_BEAM_NCO_FREQ), freq_before);
+  ctl_rd(CTL_REG_CANCEL_CNT, cancels);
+  case (kind)
+    CTL_KIND_SWAP: arg0 = 32'd1;
+    CTL_KIND_NCO: arg0 = 32'h0011_0000 * 32'(bnd_push_trials % 97 + 1);
+    default: arg0 = (map_before == ctl_map_identity()) ? ctl_map_other() : ctl_map_identity();
+  endcase
+
+  // Planning and judgement cycles, and the load cycle offset from planning
+  c = cyc_now() + 100;
+  if (held) begin
+    s = bnd_push_held_start(kind, c);
+    j = longint'(c) + CTL_RST_LEN;
+  end else begin
+    j = longint'(c);
+    s = ctl_push_start(c);
+  end
+  p = longint'(s) + bnd_push_lat - CTL_JUDGE_BEFORE_B;
+  l = p + offset;
+  outcome = bnd_push_outcome(p, j, l);
+
+  // Load forward past T or back by a step, and the command for T on the old base
+  old_now = ts_now_model() + 64'(l - longint'(cyc_now()));
+  target = forward ? old_now + 64'(BND_LOAD_STEP) : old_now - 64'(BND_PUSH_BACK);
+  t = ts_now_model() + 64'(j - longint'(cyc_now())) + 64'(BND_PUSH_LEAD);
+  bnd_plan_load(longint'(l) - D_LOAD, target);
+  ctl_cmd_load(kind, beam, 0, t, arg0, 32'd0);
+  if (outcome == BND_STALE) reason = BND_REASON_STALE;
+  else if (outcome == BND_NEW_EPOCH && forward) reason = CTL_REASON_LATE;
+  else reason = CTL_REASON_NONE;
+
+  // Push, held by a control-plane reset when asked
+  if (held) begin
+    ctl_wr_at(CTL_REG_RESET, 32'd4, c, "control-plane reset");
+    if (kind == CTL_KIND_SWAP) ctl_wr_at(CTL_REG_SHADOW_CTRL, 32'd1, c + 7, "ready mark");
+  end
+
+  // Restore the unheld latency after the push, because the helper relearns it from every push
+  ctl_cmd_push(reason, -1, s);
+  ctl_push_lat = bnd_push_lat;
+  if (ctl_judge_cyc != j)
+    bnd_fail($sformatf("%s push judged in cycle %0d, expected %0d", bnd_kind_name(kind),
+                       ctl_judge_cyc, j));
+  $display("[%0d] bnd: %s %s, %s load %0d cycles after planning: planned %0d, judged %0d, load %0d, %s",
+           cyc_now(), held ? "held" : "lone", bnd_kind_name(kind), forward ? "forward" : "backward",
+           offset, p, j, l, bnd_outcome_name(outcome));
+
+  // Counts and status bits after the load
+  ctl_wait_until((l > j ? l : j) + 60, "after the load");
+  ctl_rd(CTL_REG_CANCEL_CNT, after);
+  ctl_rd(CTL_REG_INT_STAT, status);
+  ctl_wr(CTL_REG_INT_STAT, (32'd1 << CTL_IRQ_CANCEL) | (32'd1 << CTL_IRQ_LATE) |
+         (32'd1 << CTL_IRQ_TS_LOADED) | (32'd1 << CTL_IRQ_SWAP_DONE));
+  if (after - cancels != 32'(outcome != BND_NEW_EPOCH))
+    bnd_fail($sformatf("%s %s: CANCEL_CNT grew by %0d", bnd_kind_name(kind),
+                       bnd_outcome_name(outcome), after - cancels));
+  if (status[CTL_IRQ_CANCEL] !== (outcome != BND_NEW_EPOCH) ||
+      status[CTL_IRQ_LATE] !== (reason == CTL_REASON_LATE) || !status[CTL_IRQ_TS_LOADED])
+    bnd_fail($sformatf("%s %s: INT_STAT %08h", bnd_kind_name(kind), bnd_outcome_name(outcome),
+                       status));
+  ctl_rd(CTL_REG_SEQ_STATUS, data);
+  if (data[4:0] !== 5'(outcome == BND_NEW_EPOCH && !forward))
+    bnd_fail($sformatf("%s %s: %0d entries queued after the load", bnd_kind_name(kind),
+                       bnd_outcome_name(outcome), data[4:0]));
+  if (kind == CTL_KIND_SWAP) begin
+    bnd_shadow_word(state);
+    if (state[1:0] !== 2'((outcome == BND_NEW_EPOCH && !forward) ? CTL_QUEUED : CTL_READY))
+      bnd_fail($sformatf("swap %s: SHADOW_STATE %08h", bnd_outcome_name(outcome), state));
+  end
+
+  // The loaded base reaches T after a backward load, where only a push taken there lands
+  if (!forward) begin
+    ctl_wait_now(t - CTL_A + 4);
+    if (outcome == BND_NEW_EPOCH) ctl_master[0] ^= (kind == CTL_KIND_SWAP);
+    case (kind)
+      CTL_KIND_SWAP: begin
+        bnd_shadow_word(state);
+        if (state[1:0] !== 2'((outcome == BND_NEW_EPOCH) ? CTL_GUARD : CTL_READY) ||
+            state[16] !== 1'(ctl_master[0]))
+          bnd_fail($sformatf("swap %s, T passed: SHADOW_STATE %08h", bnd_outcome_name(outcome),
+                             state));
+      end
+      CTL_KIND_NCO: begin
+        ctl_rd(ctl_beam_reg(beam, CTL_BEAM_NCO_FREQ), data);
+        if (data !== ((outcome == BND_NEW_EPOCH) ? arg0 : freq_before))
+          bnd_fail($sformatf("NCO load %s, T passed: NCO_FREQ %08h", bnd_outcome_name(outcome),
+                             data));
+      end
+      default: begin
+        ctl_rd(CTL_REG_BEAM_MAP, data);
+        if (data !== ((outcome == BND_NEW_EPOCH) ? arg0 : map_before))
+          bnd_fail($sformatf("map change %s, T passed: BEAM_MAP %08h", bnd_outcome_name(outcome),
+                             data));
+      end
+    endcase
+  end
+  bnd_push_seen[outcome]++;
+  bnd_push_trials++;
+endtask
+
+// Load cycles from two before the planning cycle to the judgement and one well after it, or the
+// two after the judgement, first for lone pushes planned in their judgement cycle, then for
+// pushes held by a control-plane reset
+localparam int BND_PUSH_LATER = 40;
+
+task automatic bnd_test_push_load(input bit after);
+  int first;
+  int last;
+  ctl_bringup(1, 10);
+  elem_random(100);
+  tx_enable(1);
+  tx_modem_random(100, 14);
+  expect_outputs_per_valid(0);
+  ctl_clear_status();
+  if (ctl_write_lat < 0) ctl_learn_write_lat();
+  bnd_push_lat = ctl_push_lat;
+
+  for (int held = 0; held < 2; held++) begin
+    for (int kind = 0; kind < 3; kind++) begin
+      first = after ? bnd_push_wait(kind, held) + 1 : -2;
+      last  = after ? bnd_push_wait(kind, held) + 2 : bnd_push_wait(kind, held);
+      for (int offset = first; offset <= last; offset++)
+        for (int dir = 0; dir < 2; dir++) bnd_push_trial(kind, offset, dir == 1, held);
+      if (!after)
+        for (int dir = 0; dir < 2; dir++)
+          bnd_push_trial(kind, last + BND_PUSH_LATER, dir == 1, held);
+    end
+  end
+
+  $display("[%0d] bnd: %0d pushes, %0d taken on the loaded base, %0d stale, %0d cancelled",
+           cyc_now(), bnd_push_trials, bnd_push_seen[BND_NEW_EPOCH], bnd_push_seen[BND_STALE],
+           bnd_push_seen[BND_CANCELLED]);
+  wait_cycles(200);
+endtask
+
 task automatic run_bnd_test(input string name, output bit found);
   found = 1;
   $display("[%0d] bnd: test %s starts", cyc_now(), name);
@@ -651,6 +883,8 @@ task automatic run_bnd_test(input string name, output bit found);
     "bnd_publish_1": bnd_test_publish(1);
     "bnd_publish_2": bnd_test_publish(2);
     "bnd_publish_3": bnd_test_publish(3);
+    "bnd_push_stale": bnd_test_push_load(0);
+    "bnd_push_after": bnd_test_push_load(1);
     default: found = 0;
   endcase
   if (found) $display("[%0d] bnd: test %s body done, %0d errors", cyc_now(), name, bnd_errors);
