@@ -1,6 +1,7 @@
 # Landshut-BF reference model
 
 import bisect
+import itertools
 import os
 
 import numpy as np
@@ -42,6 +43,11 @@ CTL_QUEUE_LAG = 1
 # of the cycle in which the source loaded its request register, the one before
 # the request was first seen.
 REQ_PLAN_LAG = 1
+
+# A push that waited for the sequencer is planned in the cycle the sequencer
+# first saw it: the cycle its write was taken (an A event) plus the lag of the
+# log's pushes that did not wait, the shortest one. Without A events a push is
+# planned in its judgement cycle.
 
 # Receive saturation events of the sample presented in cycle p: ingest
 # rounding in p + RX_SAT_INGEST, beam output stage in p + RX_SAT_OUTPUT
@@ -846,7 +852,7 @@ def read_events(path):
                 data, unknown = _hex_unknown(words[3], where)
                 words[3] = "%x" % data
             fields = [_hex(w, where) for w in words[2:]]
-            expected = {"W": 4, "R": 3, "F": 0, "RSTN": 1, "IRQ": 1, "END": 0}
+            expected = {"W": 4, "R": 3, "A": 1, "F": 0, "RSTN": 1, "IRQ": 1, "END": 0}
             if kind not in expected or len(fields) != expected[kind]:
                 raise LogError("%s: unknown or malformed event" % where)
             if kind == "W":
@@ -856,6 +862,8 @@ def read_events(path):
                 event = Event("R", cycle, fields[0], fields[1], resp=fields[2],
                               line=number)
                 event.unknown = unknown
+            elif kind == "A":
+                event = Event("A", cycle, fields[0], line=number)
             elif kind in ("RSTN", "IRQ"):
                 event = Event(kind, cycle, value=fields[0], line=number)
             else:
@@ -944,6 +952,8 @@ def write_log(folder, log):
             elif event.kind == "R":
                 handle.write("%x R %x %x %x\n" % (
                     event.cycle, event.addr, event.data, event.resp))
+            elif event.kind == "A":
+                handle.write("%x A %x\n" % (event.cycle, event.addr))
             elif event.kind in ("RSTN", "IRQ"):
                 handle.write("%x %s %x\n" % (event.cycle, event.kind, event.value))
             else:
@@ -1079,6 +1089,7 @@ class ControlModel:
         self.reads_at = {}
         self.frames = set()
         self.pushes = {}
+        self.write_taken = []
         for event in events:
             if event.kind == "W":
                 self.writes_at.setdefault(event.cycle, []).append(event)
@@ -1088,12 +1099,33 @@ class ControlModel:
                 self.reads_at.setdefault(event.cycle, []).append(event)
             elif event.kind == "F":
                 self.frames.add(event.cycle)
+            elif event.kind == "A":
+                self.write_taken.append((event.cycle, event.addr))
+        self.write_taken.sort()
+        lags = [event.cycle - 2 - taken for event, taken in
+                ((event, self.taken_cycle(event)) for event in self.pushes.values())
+                if taken is not None]
+        self.push_plan_lag = min(lags) if lags else None
 
     # Helpers
 
     @staticmethod
     def _is_push(event):
         return event.addr == 0x064 and event.strb & 1 and event.data & 1
+
+    def taken_cycle(self, event):
+        """Cycle in which a write's address and data were both taken, or None."""
+        index = bisect.bisect_left(self.write_taken, (event.cycle, -1)) - 1
+        if index < 0 or self.write_taken[index][1] != event.addr:
+            return None
+        return self.write_taken[index][0]
+
+    def push_planned(self, event, cycle):
+        """Planning cycle of a push judged in this cycle."""
+        taken = self.taken_cycle(event)
+        if taken is None or self.push_plan_lag is None:
+            return cycle
+        return max(self.start, min(cycle, taken + self.push_plan_lag))
 
     def later(self, cycle, action):
         self.pending.setdefault(cycle, []).append(action)
@@ -1590,8 +1622,10 @@ class ControlModel:
         )
         now = int(self.now)
 
-        # Stamp an uncontested push with the epoch of its own judgement
-        reason = self.sequencer.judge(cmd, now, self.shadow, count, stale=False)
+        # Stale when a load cycle falls after the planning cycle and at or before this one
+        planned = self.push_planned(event, cycle)
+        stale = int(self.epoch_trace[planned - self.start]) != self.epoch
+        reason = self.sequencer.judge(cmd, now, self.shadow, count, stale)
         self.push_resp[event.cycle] = OKAY if reason == REASON_NONE else SLVERR
         self.unknown_push.append((cycle - 1, event.cycle))
         self.status_set(self.last_ins_now, cycle, now)
@@ -1887,6 +1921,8 @@ class ControlModel:
             queued = len(self.sequencer.queue)
             if queued != self.seq_count.last():
                 self.status_set(self.seq_count, cycle, queued)
+            if hasattr(self.auto, "note_shadow"):
+                self.auto.note_shadow(cycle, self.shadow)
 
         # Future boundaries that a queued handover may name
         if self.frame_len:
@@ -1917,13 +1953,123 @@ def fill_one(length, start, reset, changes):
     return values[np.searchsorted(cycles, np.arange(length), side="right")]
 
 
+# Candidate states of one tag that the search over in-flight static settings may hold
+STATIC_STATES_MAX = 1 << 16
+
+
+def change_lists(changes, count):
+    """Per index, the cycles and values of its (cycle, index, value) changes."""
+    lists = [([], []) for _ in range(count)]
+    for cycle, index, value in sorted(changes, key=lambda change: change[0]):
+        lists[index][0].append(cycle)
+        lists[index][1].append(value)
+    return lists
+
+
+def in_flight_values(changes, cycle, current, window):
+    """The value at a sample's cycle, then each value written up to window cycles later."""
+    cycles, values = changes
+    found = [current]
+    first = bisect.bisect_right(cycles, cycle)
+    last = bisect.bisect_right(cycles, cycle + window)
+    for value in values[first:last]:
+        if value not in found:
+            found.append(value)
+    return found
+
+
+def window_rows(changes, start, length, window):
+    """Rows of the samples presented up to window cycles before each change."""
+    rows = set()
+    for cycle in changes[0]:
+        rows.update(range(max(cycle - window - start, 0), min(cycle - start, length)))
+    return rows
+
+
+def product_rows(sizes):
+    """Every combination of candidate indices, the all-first one in row 0."""
+    if not sizes:
+        return np.zeros((1, 0), dtype=np.int64)
+    grids = np.meshgrid(*[np.arange(size) for size in sizes], indexing="ij")
+    return np.stack([grid.ravel() for grid in grids], axis=1).astype(np.int64)
+
+
+def pack_rows(rows, radix):
+    key = np.zeros(len(rows), dtype=np.int64)
+    scale = 1
+    for column, size in enumerate(radix):
+        key += rows[:, column] * scale
+        scale *= size
+    return key
+
+
+def segment_index(segments, cycle):
+    """Index of the (first, ...) segment in force at a cycle."""
+    firsts = [segment[0] for segment in segments]
+    return max(bisect.bisect_right(firsts, cycle) - 1, 0)
+
+
+def segment_at(segments, cycle):
+    return segments[segment_index(segments, cycle)]
+
+
+class ChoiceChain:
+    """Forward search over the candidates of in-flight samples, one tag after the next.
+
+    A state names one candidate of every variable of a tag. The states kept after a tag fit its
+    outputs and agree, on every variable they share, with a state kept after the tag before.
+    """
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.names = {}
+        self.states = None
+
+    def step(self, names, sizes, score):
+        """Choose a state for a tag, or None when it has too many.
+
+        score(rows) gives for each row whether the tag's outputs fit and how many of them do.
+        Returns the row chosen and whether it agrees with the tags before.
+        """
+        total = 1
+        for size in sizes:
+            total *= size
+        if total > STATIC_STATES_MAX:
+            self.reset()
+            return None, False
+        rows = product_rows(sizes)
+        allowed = np.ones(len(rows), dtype=bool)
+        shared = [(i, self.names[name]) for i, name in enumerate(names) if name in self.names]
+        if self.states is not None and shared:
+            mine = [i for i, _ in shared]
+            theirs = [j for _, j in shared]
+            radix = [sizes[i] for i in mine]
+            allowed = np.isin(pack_rows(rows[:, mine], radix),
+                              pack_rows(self.states[:, theirs], radix))
+        fits, hits = score(rows)
+        good = fits & allowed
+        self.names = {name: i for i, name in enumerate(names)}
+        if good.any():
+            self.states = rows[good]
+            return rows[np.argmax(good)], True
+
+        # Report the closest state, then start afresh from the states that fit this tag alone
+        pool = np.nonzero(allowed)[0] if allowed.any() else np.arange(len(rows))
+        best = pool[np.argmax(hits[pool])]
+        self.states = rows[fits] if fits.any() else None
+        return rows[best], False
+
+
 class Datapath:
     """Receive path of one epoch, vectorized over cycles."""
 
     def __init__(self, params, control, valid, data, stop=None, first=None, base=0,
-                 phase0=None):
+                 phase0=None, seen=None):
         self.params = params
         self.control = control
+        self.seen = seen
         start = control.start if first is None else first
         stop = control.stop if stop is None else stop
         self.start = start
@@ -1987,28 +2133,6 @@ class Datapath:
 
         # Ingest with the settings of each sample's own cycle
         yi, yq, yv, sat, fs = self._ingest(slice(None), dc, gain_i, gain_q, enable)
-        y_amb = np.zeros((length, n_elem), dtype=bool)
-        sat_maybe = np.zeros((length, n_elem), dtype=bool)
-        fs_maybe = np.zeros((length, n_elem), dtype=bool)
-
-        # Samples in flight at a static setting change may use either value
-        changed = {}
-        for name in ("DC", "GAIN_I", "GAIN_Q"):
-            for cycle, elem, _ in c.settings[name]:
-                changed.setdefault(cycle, set()).add(elem)
-        for cycle, _, _ in c.settings["ELEM_EN"]:
-            changed.setdefault(cycle, set()).update(range(n_elem))
-        for cycle in changed:
-            first = max(cycle - L_RX, start)
-            if first >= cycle or cycle - start >= length:
-                continue
-            rows = slice(first - start, cycle - start)
-            at = cycle - start
-            ai, aq, av, asat, afs = self._ingest(
-                rows, dc[at], gain_i[at], gain_q[at], enable[at])
-            y_amb[rows] |= (ai != yi[rows]) | (aq != yq[rows]) | (av != yv[rows])
-            sat_maybe[rows] |= asat != sat[rows]
-            fs_maybe[rows] |= afs != fs[rows]
 
         # Receive resets discard samples and flush the lines
         discard = np.zeros(length, dtype=bool)
@@ -2027,6 +2151,12 @@ class Datapath:
         sat[discard] = False
         fs[discard] = False
 
+        # Samples in flight at a static setting change may use either value
+        self.discard = discard
+        changes = self.element_changes()
+        fills = {"DC": dc, "GAIN_I": gain_i, "GAIN_Q": gain_q, "ELEM_EN": enable}
+        y_alt, sat_maybe, fs_maybe = self._ingest_choices(changes, fills, (yi, yq, yv, sat, fs))
+
         # Skew line
         source = cycles[:, None] - skew
         inside = source >= 0
@@ -2035,24 +2165,17 @@ class Datapath:
         xi = np.where(inside, yi[source, elems], 0)
         xq = np.where(inside, yq[source, elems], 0)
         xv = np.where(inside, yv[source, elems], False)
-        x_amb = np.where(inside, y_amb[source, elems], False)
         xi[discard] = 0
         xq[discard] = 0
         xv[discard] = False
-        for cycle, elem, _ in c.settings["SKEW"]:
-            first = max(cycle - L_RX - start, 0)
-            last = min(cycle + SKEW_MAX - start, length - 1)
-            for row in range(first, last + 1):
-                window = slice(max(row - SKEW_MAX, 0), row + 1)
-                vals = set(zip(yi[window, elem], yq[window, elem], yv[window, elem]))
-                if row < SKEW_MAX:
-                    vals.add((0, 0, False))
-                if len(vals) > 1:
-                    x_amb[row, elem] = True
+        self.x_alt = self._aligned_choices(changes, skew, y_alt, (yi, yq, yv))
+        x_amb = np.zeros((length, n_elem), dtype=bool)
+        for row, elem in self.x_alt:
+            x_amb[row, elem] = True
         self.valid_any = xv.any(axis=1)
         amb_any = x_amb.any(axis=1)
 
-        # An output is unchecked when any of its taps is
+        # An output is open to choice when any of its taps is
         out_amb = amb_any.copy()
         for k in range(1, n_tap):
             out_amb[k:] |= amb_any[:-k]
@@ -2064,6 +2187,14 @@ class Datapath:
         self.counts["FS_CNT"] = (fs & ~fs_maybe & ~flight, fs_maybe | (fs & flight))
         self.counts["SAT_CNT"] = (sat & ~sat_maybe & ~flight, sat_maybe | (sat & flight))
         miss_maybe = amb_any[:, None] | (miss & flight)
+
+        # A tag near an enable change may count its element as enabled or not. The skew line can
+        # hold a sample presented before the change, so the span reaches SKEW_MAX tags past it.
+        for elem in range(n_elem):
+            for cycle in changes["ELEM_EN"][elem][0]:
+                rows = slice(max(cycle - L_RX - start, 0),
+                             max(min(cycle + SKEW_MAX - start, length), 0))
+                miss_maybe[rows, elem] |= self.valid_any[rows] & ~xv[rows, elem]
         self.counts["MISS_CNT"] = (miss & ~miss_maybe, miss_maybe)
 
         # Combiner
@@ -2103,6 +2234,9 @@ class Datapath:
         self.zq = zq
         self.aligned_i = xi
         self.aligned_q = xq
+        self.aligned_v = xv
+        self.cos = cos
+        self.sin = sin
         self.out_i = oi
         self.out_q = oq
 
@@ -2116,6 +2250,9 @@ class Datapath:
         tid_amb = np.zeros((length, n_beam), dtype=bool)
         for cycle, beam, _ in c.settings["MAST"]:
             tid_amb[max(cycle - L_RX - start, 0):max(cycle - start, 0), beam] = True
+        self.rx_map = rx_map
+        self.rx_en = rx_en
+        self.mast = mast
 
         # Output saturation per physical beam
         beam_sat = zsat | osat
@@ -2158,22 +2295,249 @@ class Datapath:
         if not self.windowed:
             c.interrupts.bulk_events(IRQ_RX_SAT, sat_sure, sat_maybe_any)
 
-        # Output samples
-        present = rx_en & self.valid_any[:, None] & ~suppress[:, None]
-        present &= (cycles + start + L_RX <= self.out_stop)[:, None]
+        # Output samples, each port with its own copy of the beam it presents
+        self.allowed = rx_en & ~suppress[:, None]
+        self.allowed &= (cycles + start + L_RX <= self.out_stop)[:, None]
+        present = self.allowed & self.valid_any[:, None]
+        port_data = pack_sample(oi[cycles[:, None], rx_map], oq[cycles[:, None], rx_map])
+        port_tid = mast[cycles[:, None], rx_map] << 8 | rx_map
+        unchecked = np.repeat(out_amb[:, None], n_beam, axis=1)
+        tid_unchecked = tid_amb[cycles[:, None], rx_map]
+        if self.seen is not None:
+            unchecked, tid_unchecked = self.resolve(present, port_data, port_tid, out_amb)
         rows, port = np.nonzero(present)
-        beam = rx_map[rows, port]
         self.outputs = {
             "cycle": rows + start + L_RX,
             "port": port,
             "tuser": c.now_trace[rows + start - c.start],
-            "tid": mast[rows, beam] << 8 | beam,
-            "data": pack_sample(oi[rows, beam], oq[rows, beam]),
-            "unchecked": out_amb[rows],
-            "tid_unchecked": tid_amb[rows, beam],
+            "tid": port_tid[rows, port],
+            "data": port_data[rows, port],
+            "unchecked": unchecked[rows, port],
+            "tid_unchecked": tid_unchecked[rows, port],
         }
-        self.out_amb = out_amb
+        self.out_amb = unchecked.any(axis=1) if self.seen is not None else out_amb
         self.suppress = suppress
+
+    def element_changes(self):
+        """Per static setting and element, the cycles and values of its changes."""
+        c = self.control
+        n_elem = self.params.n_elem
+        changes = {name: change_lists(c.settings[name], n_elem)
+                   for name in ("DC", "GAIN_I", "GAIN_Q", "SKEW")}
+        bits = []
+        word = (1 << n_elem) - 1
+        for cycle, _, value in c.settings["ELEM_EN"]:
+            for elem in range(n_elem):
+                if (value ^ word) >> elem & 1:
+                    bits.append((cycle, elem, value >> elem & 1 == 1))
+            word = value
+        changes["ELEM_EN"] = change_lists(bits, n_elem)
+        return changes
+
+    def _ingest_choices(self, changes, fills, defaults):
+        """Every ingest result that a sample in flight at a change may have, where not one."""
+        n_elem = self.params.n_elem
+        length = self.length
+        start = self.start
+        yi, yq, yv, sat, fs = defaults
+        sat_maybe = np.zeros((length, n_elem), dtype=bool)
+        fs_maybe = np.zeros((length, n_elem), dtype=bool)
+        y_alt = {}
+        names = ("DC", "GAIN_I", "GAIN_Q", "ELEM_EN")
+        for elem in range(n_elem):
+            rows = set()
+            for name in names:
+                rows |= window_rows(changes[name][elem], start, length, L_RX)
+            for row in sorted(rows):
+                if self.discard[row] or not self.in_valid[row, elem]:
+                    continue
+                cycle = row + start
+                options = [in_flight_values(changes[name][elem], cycle,
+                                            fills[name][row, elem].item(), L_RX)
+                           for name in names]
+                if all(len(values) == 1 for values in options):
+                    continue
+                found = []
+                flags = set()
+                xi = int(self.xi[row, elem])
+                xq = int(self.xq[row, elem])
+                for dc, gi, gq, on in itertools.product(*options):
+                    if not on:
+                        result = (0, 0, False)
+                        flags.add((False, False))
+                    else:
+                        ri, rq, saturated = ingest(xi, xq, signed_int(dc, 16),
+                                                   signed_int(dc >> 16, 16),
+                                                   signed_int(gi, 18), signed_int(gq, 18))
+                        result = (int(ri), int(rq), True)
+                        flags.add((bool(saturated), bool(full_scale(xi, xq))))
+                    if result not in found:
+                        found.append(result)
+                if len(found) > 1:
+                    y_alt[row, elem] = found
+                sat_maybe[row, elem] = len({flag[0] for flag in flags}) > 1
+                fs_maybe[row, elem] = len({flag[1] for flag in flags}) > 1
+        return y_alt, sat_maybe, fs_maybe
+
+    def _aligned_choices(self, changes, skew, y_alt, defaults):
+        """Every aligned sample x_e[t] that the skew line may give, where not one."""
+        n_elem = self.params.n_elem
+        length = self.length
+        start = self.start
+        yi, yq, yv = defaults
+        tags = {elem: window_rows(changes["SKEW"][elem], start, length, L_RX)
+                for elem in range(n_elem)}
+        for row, elem in y_alt:
+            tags[elem].update(range(row, min(row + SKEW_MAX + 1, length)))
+        x_alt = {}
+        for elem in range(n_elem):
+            for row in sorted(tags[elem]):
+                if self.discard[row]:
+                    continue
+                found = []
+                for delay in in_flight_values(changes["SKEW"][elem], row + start,
+                                              skew[row, elem].item(), L_RX):
+                    src = row - delay
+                    if src < 0:
+                        options = [(0, 0, False)]
+                    else:
+                        options = y_alt.get((src, elem)) or [
+                            (int(yi[src, elem]), int(yq[src, elem]), bool(yv[src, elem]))]
+                    for option in options:
+                        if option not in found:
+                            found.append(option)
+                if len(found) > 1:
+                    x_alt[row, elem] = found
+        return x_alt
+
+    def resolve(self, present, port_data, port_tid, out_amb):
+        """Choose for every output open to choice the candidates that the logged outputs show.
+
+        Fills present, port_data and port_tid in place and returns the unchecked flags of the
+        data and of the tid, set only where a tag has too many states to search.
+        """
+        c = self.control
+        params = self.params
+        n_elem = params.n_elem
+        n_beam = params.n_beam
+        n_tap = params.n_tap
+        length = self.length
+        start = self.start
+        xi, xq, xv = self.aligned_i, self.aligned_q, self.aligned_v
+        unchecked = np.zeros((length, n_beam), dtype=bool)
+        tid_unchecked = np.zeros((length, n_beam), dtype=bool)
+
+        # Logged outputs by cycle and port
+        seen = self.seen
+        good = seen["port"].astype(np.int64) < n_beam
+        keys = seen["cycle"].astype(np.int64) * n_beam + seen["port"].astype(np.int64)
+        index = np.nonzero(good)[0]
+        index = index[np.argsort(keys[index], kind="stable")]
+        sorted_keys = keys[index]
+
+        def lookup(cycle, port):
+            key = cycle * n_beam + port
+            at = int(np.searchsorted(sorted_keys, key))
+            if at < len(sorted_keys) and sorted_keys[at] == key:
+                return int(index[at])
+            return None
+
+        by_row = {}
+        for row, elem in self.x_alt:
+            by_row.setdefault(row, []).append(elem)
+
+        chain = ChoiceChain()
+        last = None
+        for row in np.nonzero(out_amb)[0].tolist():
+            if last != row - 1:
+                chain.reset()
+            last = row
+            names = [(src, elem) for src in range(row - n_tap + 1, row + 1)
+                     for elem in sorted(by_row.get(src, ()))]
+            options = [self.x_alt[name] for name in names]
+            ports = [p for p in range(n_beam) if self.allowed[row, p]]
+            beams = sorted({int(self.rx_map[row, p]) for p in ports})
+
+            # Sums of the default taps, and each candidate's change to them
+            fixed = np.ones(n_elem, dtype=bool)
+            fixed[[elem for src, elem in names if src == row]] = False
+            base_valid = bool(xv[row, fixed].any())
+            terms = {}
+            for beam in beams:
+                _, coef, shift = segment_at(c.bank_segments[beam], row + start)
+                coef_i = signed(coef[:, :, 0], 18)
+                coef_q = signed(coef[:, :, 1], 18)
+                acc_i = 0
+                acc_q = 0
+                for k in range(min(n_tap, row + 1)):
+                    acc_i += int(xi[row - k] @ coef_i[:, k] - xq[row - k] @ coef_q[:, k])
+                    acc_q += int(xq[row - k] @ coef_i[:, k] + xi[row - k] @ coef_q[:, k])
+                deltas = []
+                for (src, elem), values in zip(names, options):
+                    k = row - src
+                    di = np.array([v[0] for v in values], dtype=np.int64) - xi[src, elem]
+                    dq = np.array([v[1] for v in values], dtype=np.int64) - xq[src, elem]
+                    ci = int(coef_i[elem, k])
+                    cq = int(coef_q[elem, k])
+                    deltas.append((ci * di - cq * dq, ci * dq + cq * di))
+                terms[beam] = (acc_i, acc_q, shift, deltas)
+            tap_valid = [(i, np.array([v[2] for v in values]))
+                         for i, (name, values) in enumerate(zip(names, options)) if name[0] == row]
+
+            def evaluate(rows):
+                valid = np.full(len(rows), base_valid)
+                for i, flags in tap_valid:
+                    valid |= flags[rows[:, i]]
+                outs = {}
+                for beam, (acc_i, acc_q, shift, deltas) in terms.items():
+                    sum_i = np.full(len(rows), acc_i, dtype=np.int64)
+                    sum_q = np.full(len(rows), acc_q, dtype=np.int64)
+                    for i, (delta_i, delta_q) in enumerate(deltas):
+                        sum_i += delta_i[rows[:, i]]
+                        sum_q += delta_q[rows[:, i]]
+                    zi = saturate(round_shift(sum_i, shift), 18)
+                    zq = saturate(round_shift(sum_q, shift), 18)
+                    oi, oq, _ = rotate(zi, zq, self.cos[row, beam], self.sin[row, beam])
+                    outs[beam] = pack_sample(oi, oq)
+                return valid, outs
+
+            # Logged outputs of the tag
+            logged = {p: lookup(row + start + L_RX, p) for p in ports}
+
+            def score(rows):
+                valid, outs = evaluate(rows)
+                hits = np.zeros(len(rows), dtype=np.int64)
+                for p in ports:
+                    at = logged[p]
+                    if at is None:
+                        hits += ~valid
+                    else:
+                        beam = int(self.rx_map[row, p])
+                        hits += valid & (outs[beam] == int(seen["data"][at]))
+                return hits == len(ports), hits
+
+            chosen, _ = chain.step(names, [len(values) for values in options], score)
+            if chosen is None:
+                unchecked[row] = True
+                continue
+            valid, outs = evaluate(chosen[None, :])
+            for p in ports:
+                present[row, p] = bool(valid[0])
+                port_data[row, p] = int(outs[int(self.rx_map[row, p])][0])
+
+        # MAST_IDX of each beam, old or new for samples in flight at its change
+        masts = change_lists(c.settings["MAST"], n_beam)
+        for beam in range(n_beam):
+            for row in sorted(window_rows(masts[beam], start, length, L_RX)):
+                values = in_flight_values(masts[beam], row + start,
+                                          self.mast[row, beam].item(), L_RX)
+                for p in range(n_beam):
+                    if not present[row, p] or self.rx_map[row, p] != beam:
+                        continue
+                    at = lookup(row + start + L_RX, p)
+                    if at is not None and int(seen["tid"][at]) in [v << 8 | beam for v in values]:
+                        port_tid[row, p] = int(seen["tid"][at])
+        return unchecked, tid_unchecked
 
     def counter(self, name, index):
         sure, maybe = self.counts[name]
@@ -2223,13 +2587,17 @@ def epochs_of(log):
         if last < first:
             continue
         inside = [e for e in log.events
-                  if first <= e.cycle <= last and e.kind in ("W", "R", "F", "NAV")]
+                  if first <= e.cycle <= last and e.kind in ("W", "R", "A", "F", "NAV")]
         epochs.append((first, last, inside))
     return epochs
 
 
-def predict(log):
-    """Run the model over a log and return what the block must do."""
+def predict(log, resolve=True):
+    """Run the model over a log and return what the block must do.
+
+    With resolve set, outputs whose samples met a static setting change in flight are matched
+    against the logged outputs, which must show one of the values each sample may take.
+    """
     params = log.params
     result = Prediction()
     end = log.end
@@ -2252,11 +2620,13 @@ def predict(log):
         stop = None
         if horizon is not None and horizon <= control.stop:
             stop = max(horizon - 1, control.start)
-        datapath = Datapath(params, control, log.valid, log.data, stop)
+        seen = log.outputs if resolve else None
+        datapath = Datapath(params, control, log.valid, log.data, stop, seen=seen)
         datapath.run()
         if getattr(log, "tx", None) is not None:
             import tx_model
-            path = tx_model.TxPath(params, control, datapath, events, log.tx, stop)
+            path = tx_model.TxPath(params, control, datapath, events, log.tx, stop,
+                                   resolve=resolve)
             path.run()
             result.tx_paths.append(path)
         if control.auto is not None and control.nav.auto_from is not None:
@@ -2327,7 +2697,7 @@ def concrete_read(control, datapath, prediction):
 
 def complete_log(log):
     """Fill responses, read data, outputs and irq changes from the model."""
-    result = predict(log)
+    result = predict(log, resolve=False)
     for event, resp in result.writes:
         event.resp = OKAY if resp in (None, "none") else resp
     readers = {}
@@ -2379,8 +2749,11 @@ class Stimulus:
             valid = (1 << self.params.n_elem) - 1
         self.valid[rows] = valid
 
-    def write(self, cycle, addr, data, strb=0xF):
+    def write(self, cycle, addr, data, strb=0xF, taken=None):
+        """A write whose BVALID rises in cycle, taken (address and data) in cycle taken."""
         self.events.append(Event("W", cycle, addr, data & 0xFFFFFFFF, strb))
+        if taken is not None:
+            self.events.append(Event("A", taken, addr))
 
     def read(self, cycle, addr):
         """A read that samples the state of cycle - 1."""

@@ -618,6 +618,56 @@ def test_stale_request_waits_behind_the_scheduler():
     assert control.auto.responses[loaded + 1] == (2, m.REASON_STALE)
 
 
+# A control-plane reset from cycle 150 holds a push written in cycle 152 to its judgement at its
+# end, and an earlier push written in 56 with BVALID in 60 gives the lag to the planning cycle
+HELD_WRITTEN = 152
+HELD_JUDGED = 150 + m.RST_LEN
+HELD_PLANNED = HELD_WRITTEN + 60 - 2 - 56
+
+
+def held_push_stim(load_cycle, taken=True):
+    """An NCO push held by a control-plane reset, and a timestamp load in a given cycle."""
+    params = m.Params(n_elem=2, n_beam=2, n_tap=1)
+    stim = m.Stimulus(params, 500)
+    stim.write(20, 0x038, 0x2000 - m.D_LOAD)
+    stim.write(24, 0x018, 1)
+    stim.frame(load_cycle - m.D_LOAD)
+
+    # The earlier push is refused as invalid, so nothing is queued
+    stim.write(40, CMD_CTRL, 3)
+    stim.write(60, PUSH, 1, taken=56 if taken else None)
+    stim.write(70, CMD_CTRL, m.KIND_NCO | 1 << 4)
+    stim.write(74, CMD_ARG0, 0x0100_0000)
+    stim.write(78, CMD_TS_LO, 0x2000 + 600)
+    stim.write(150, 0x014, 4)
+    stim.write(HELD_JUDGED + 2, PUSH, 1, taken=HELD_WRITTEN if taken else None)
+    stim.read(HELD_JUDGED + 10, SEQ_STATUS)
+    stim.read(HELD_JUDGED + 12, 0x088)
+    stim.read(HELD_JUDGED + 14, 0x020)
+    return stim
+
+
+def test_held_push_planned_when_written():
+    for load_cycle in range(HELD_PLANNED - 2, HELD_JUDGED + 3):
+        log = run(held_push_stim(load_cycle))
+        stale = HELD_PLANNED < load_cycle <= HELD_JUDGED
+        cancelled = load_cycle > HELD_JUDGED
+        status = read_at(log, HELD_JUDGED + 10).data
+        irq = read_at(log, HELD_JUDGED + 14).data
+        assert writes_at(log, HELD_JUDGED + 2)[0].resp == (m.SLVERR if stale else m.OKAY)
+        assert status >> 9 & 7 == (m.REASON_STALE if stale else m.REASON_NONE), load_cycle
+        assert status & 0x1F == (0 if stale or cancelled else 1), load_cycle
+        assert read_at(log, HELD_JUDGED + 12).data == int(stale or cancelled), load_cycle
+        assert irq >> m.IRQ_CANCEL & 1 == int(stale or cancelled), load_cycle
+        assert not irq >> m.IRQ_LATE & 1
+
+
+def test_push_without_taken_cycle_is_planned_at_its_judgement():
+    log = run(held_push_stim(HELD_JUDGED, taken=False))
+    assert writes_at(log, HELD_JUDGED + 2)[0].resp == m.OKAY
+    assert read_at(log, HELD_JUDGED + 10).data & 0x1F == 1
+
+
 def ctl_reset_stim(offset):
     """A swap and a map change of one timestamp, and a control-plane reset near their apply."""
     params = m.Params(n_elem=2, n_beam=2, n_tap=1)
@@ -745,7 +795,7 @@ def test_counters_exact_when_idle():
     assert read_at(log, 352).data == 0
 
 
-def test_static_setting_in_flight_is_unchecked():
+def test_static_setting_in_flight_is_checked():
     params = m.Params(n_elem=2, n_beam=1, n_tap=2)
     rng = np.random.default_rng(2)
     stim = m.Stimulus(params, 400)
@@ -758,7 +808,7 @@ def test_static_setting_in_flight_is_unchecked():
     stim.write(change, 0x800, 0x00400040)
     stim.write(change + 2, 0x10C, 0x0500)
     log = run(stim)
-    _, datapath = m.predict(log).epochs[0]
+    _, datapath = m.predict(log, resolve=False).epochs[0]
 
     # Samples up to L_RX cycles old may use either value, later ones are fixed
     cycles = np.arange(datapath.length)
@@ -767,10 +817,12 @@ def test_static_setting_in_flight_is_unchecked():
     assert not datapath.out_amb[~window].any()
     tid_free = datapath.outputs["tid_unchecked"]
     assert tid_free.sum() == m.L_RX
+
+    # Against the logged outputs every one of them is checked
     with tempfile.TemporaryDirectory() as folder:
         m.write_log(folder, log)
         code, text = run_check(folder)
-    assert code == 0 and "unchecked %d outputs whose inputs" % window.sum() in text, text
+    assert code == 0 and "unchecked" not in text and " 0 failed" in text, text
 
 
 # ---------------------------------------------------------------------------

@@ -178,7 +178,6 @@ class TxSettings:
         self.tx_conj = [[(start, 0)] for _ in range(n_beam)]
         self.cal_i = [[(start, 0x10000)] for _ in range(n_elem)]
         self.cal_q = [[(start, 0)] for _ in range(n_elem)]
-        self.static_changes = []
 
         ctrl = 0
         reset_end = start + model.RST_LEN
@@ -208,7 +207,6 @@ class TxSettings:
                 new = model.merge(beam_cfg[beam], event.data, event.strb, model.BEAM_CFG_MASK)
                 if (new ^ beam_cfg[beam]) & 1:
                     self.tx_conj[beam].append((cycle, new & 1))
-                    self.static_changes.append(cycle)
                 beam_cfg[beam] = new
             elif where[0] == "elem" and where[1] in ("TX_CAL_I", "TX_CAL_Q"):
                 elem = where[2]
@@ -217,7 +215,6 @@ class TxSettings:
                 new = model.merge(store[elem], event.data, event.strb, model.GAIN_MASK)
                 if new != store[elem]:
                     series[elem].append((cycle, new))
-                    self.static_changes.append(cycle)
                 store[elem] = new
 
     def per_cycle(self, series, reset):
@@ -233,8 +230,11 @@ class TxPath:
     """Predicts tready and every m_elem sample of one rst_n epoch."""
 
     def __init__(self, params, control, datapath, events, txlog, stop=None, first=None, base=0,
-                 settings=None, keep=None):
+                 settings=None, keep=None, resolve=False):
         self.params = params
+        self.seen = None
+        if resolve and txlog.out_cycle is not None:
+            self.seen = (txlog.out_cycle, txlog.out_data)
         self.control = control
         self.datapath = datapath
         self.start = control.start if first is None else first
@@ -342,19 +342,50 @@ class TxPath:
         # Sum over beams, calibration, rounding, saturation
         si = model.saturate(si, 18)
         sq = model.saturate(sq, 18)
-        cal_i = np.stack([model.signed(s.per_cycle(s.cal_i[e], 0x10000), 18)
-                          for e in range(n_elem)], axis=1)
-        cal_q = np.stack([model.signed(s.per_cycle(s.cal_q[e], 0), 18)
-                          for e in range(n_elem)], axis=1)
+        raw_i = np.stack([s.per_cycle(s.cal_i[e], 0x10000) for e in range(n_elem)], axis=1)
+        raw_q = np.stack([s.per_cycle(s.cal_q[e], 0) for e in range(n_elem)], axis=1)
+        cal_i = model.signed(raw_i, 18)
+        cal_q = model.signed(raw_q, 18)
+        self.cal_i = cal_i
+        self.cal_q = cal_q
         oi, oq, sat = calibrate(si, sq, cal_i, cal_q)
 
-        # Samples whose inputs met a static setting change may use either value
+        # Samples in flight at a static setting change may use either value
+        self.w_alt = {}
+        for beam in range(n_beam):
+            changes = self.changes(s.tx_conj[beam])
+            for row in sorted(model.window_rows(changes, start, length, L_TX)):
+                values = model.in_flight_values(changes, row + start, int(conj[row, beam]), L_TX)
+                found = []
+                for value in values:
+                    ri, rq = prerotate(vi[row, beam], vq[row, beam], cos[row, beam],
+                                       sin[row, beam], value == 1)
+                    if (int(ri), int(rq)) not in found:
+                        found.append((int(ri), int(rq)))
+                if len(found) > 1:
+                    self.w_alt[row, beam] = found
+        self.cal_alt = {}
+        for elem in range(n_elem):
+            changes_i = self.changes(s.cal_i[elem])
+            changes_q = self.changes(s.cal_q[elem])
+            rows = (model.window_rows(changes_i, start, length, L_TX)
+                    | model.window_rows(changes_q, start, length, L_TX))
+            for row in sorted(rows):
+                values_i = model.in_flight_values(changes_i, row + start, raw_i[row, elem].item(),
+                                                  L_TX)
+                values_q = model.in_flight_values(changes_q, row + start, raw_q[row, elem].item(),
+                                                  L_TX)
+                if len(values_i) > 1 or len(values_q) > 1:
+                    self.cal_alt[row, elem] = [
+                        (model.signed_int(gi, 18), model.signed_int(gq, 18))
+                        for gi in values_i for gq in values_q]
         amb = np.zeros(length, dtype=bool)
-        for cycle in s.static_changes:
-            at = cycle - start
-            amb[max(at - L_TX, 0):max(at, 0)] = True
-        for k in range(1, n_tap):
-            amb[k:] |= amb[:-k]
+        for row, _ in self.w_alt:
+            amb[row:row + n_tap] = True
+        for row, _ in self.cal_alt:
+            amb[row] = True
+        self.wi = wi
+        self.wq = wq
 
         # A transmit reset drops the samples in flight
         dropped = np.zeros(length, dtype=bool)
@@ -364,14 +395,139 @@ class TxPath:
 
         # Outputs of samples taken while the path was ready
         rows = np.nonzero(self.ready & ~dropped & (cycles + start + L_TX <= self.out_stop))[0]
+        data = model.pack_sample(oi[rows], oq[rows])
+        unchecked = amb[rows]
+        if self.seen is not None:
+            unchecked = self.resolve(rows, data, amb)
         self.outputs = {
             "cycle": rows + start + L_TX,
             "source": rows + start,
-            "data": model.pack_sample(oi[rows], oq[rows]),
-            "unchecked": amb[rows] | self.ready_amb[rows],
+            "data": data,
+            "unchecked": unchecked | self.ready_amb[rows],
             "sat": sat[rows],
         }
         self.maybe_out = self.ready_amb.copy()
+
+    @staticmethod
+    def changes(series):
+        """Cycles and values of a setting's changes after its reset value."""
+        return [cycle for cycle, _ in series[1:]], [value for _, value in series[1:]]
+
+    def resolve(self, rows, data, amb):
+        """Choose for every output open to choice the candidates that the logged beat shows.
+
+        Fills data in place and returns the unchecked flags, set only where a sample has too many
+        states to search.
+        """
+        params = self.params
+        c = self.control
+        n_elem = params.n_elem
+        n_beam = params.n_beam
+        n_tap = params.n_tap
+        start = self.start
+        unchecked = np.zeros(len(rows), dtype=bool)
+        out_cycle, out_data = self.seen
+        order = np.argsort(out_cycle, kind="stable")
+        sorted_cycles = np.asarray(out_cycle, dtype=np.int64)[order]
+
+        def lookup(cycle):
+            at = int(np.searchsorted(sorted_cycles, cycle))
+            if at < len(sorted_cycles) and sorted_cycles[at] == cycle:
+                return np.asarray(out_data[order[at]], dtype=np.int64)
+            return None
+
+        by_row = {}
+        for row, beam in self.w_alt:
+            by_row.setdefault(row, []).append(beam)
+
+        chain = model.ChoiceChain()
+        last = None
+        for at in np.nonzero(amb[rows])[0].tolist():
+            row = int(rows[at])
+            if last != row - 1:
+                chain.reset()
+            last = row
+            names = [(src, beam) for src in range(row - n_tap + 1, row + 1)
+                     for beam in sorted(by_row.get(src, ()))]
+            options = [self.w_alt[name] for name in names]
+
+            # Each beam's share at the default taps, and each candidate's change to it
+            fixed = np.zeros(n_elem, dtype=np.int64), np.zeros(n_elem, dtype=np.int64)
+            moving = {}
+            for beam in range(n_beam):
+                index = model.segment_index(c.bank_segments[beam], row + start)
+                coef = c.bank_segments[beam][index][1]
+                word = c.bank_shift_words[beam][index][1]
+                mant = word >> 16 & 0xFF
+                gain_shift = word >> 8 & 0x1F
+                coef_i = model.signed(coef[:, :, 0], 18)
+                coef_q = model.signed(coef[:, :, 1], 18)
+                acc_i = np.zeros(n_elem, dtype=np.int64)
+                acc_q = np.zeros(n_elem, dtype=np.int64)
+                for k in range(min(n_tap, row + 1)):
+                    ui = int(self.wi[row - k, beam])
+                    uq = int(self.wq[row - k, beam])
+                    acc_i += ui * coef_i[:, k] - uq * coef_q[:, k]
+                    acc_q += uq * coef_i[:, k] + ui * coef_q[:, k]
+                deltas = []
+                for i, ((src, named), values) in enumerate(zip(names, options)):
+                    if named != beam:
+                        continue
+                    k = row - src
+                    di = np.array([v[0] for v in values], dtype=np.int64) - self.wi[src, beam]
+                    dq = np.array([v[1] for v in values], dtype=np.int64) - self.wq[src, beam]
+                    change_i = di[:, None] * coef_i[None, :, k] - dq[:, None] * coef_q[None, :, k]
+                    change_q = dq[:, None] * coef_i[None, :, k] + di[:, None] * coef_q[None, :, k]
+                    deltas.append((i, change_i, change_q))
+                if deltas:
+                    moving[beam] = (acc_i, acc_q, mant, gain_shift, deltas)
+                else:
+                    fixed[0][:] += beam_gain(acc_i, mant, gain_shift)
+                    fixed[1][:] += beam_gain(acc_q, mant, gain_shift)
+            cals = [self.cal_alt.get((row, elem), [(int(self.cal_i[row, elem]),
+                                                    int(self.cal_q[row, elem]))])
+                    for elem in range(n_elem)]
+            logged = lookup(row + start + L_TX)
+
+            def evaluate(choice):
+                sum_i = np.repeat(fixed[0][None, :], len(choice), axis=0)
+                sum_q = np.repeat(fixed[1][None, :], len(choice), axis=0)
+                for acc_i, acc_q, mant, gain_shift, deltas in moving.values():
+                    part_i = np.repeat(acc_i[None, :], len(choice), axis=0)
+                    part_q = np.repeat(acc_q[None, :], len(choice), axis=0)
+                    for i, change_i, change_q in deltas:
+                        part_i = part_i + change_i[choice[:, i]]
+                        part_q = part_q + change_q[choice[:, i]]
+                    sum_i = sum_i + beam_gain(part_i, mant, gain_shift)
+                    sum_q = sum_q + beam_gain(part_q, mant, gain_shift)
+                zi = model.saturate(sum_i, 18)
+                zq = model.saturate(sum_q, 18)
+                words = []
+                for elem in range(n_elem):
+                    gains = np.array(cals[elem], dtype=np.int64)
+                    oi, oq, _ = calibrate(zi[:, elem, None], zq[:, elem, None],
+                                          gains[None, :, 0], gains[None, :, 1])
+                    words.append(model.pack_sample(oi, oq))
+                return words
+
+            def score(choice):
+                words = evaluate(choice)
+                if logged is None:
+                    return np.ones(len(choice), dtype=bool), np.full(len(choice), n_elem)
+                hits = np.zeros(len(choice), dtype=np.int64)
+                for elem in range(n_elem):
+                    hits += (words[elem] == logged[elem]).any(axis=1)
+                return hits == n_elem, hits
+
+            chosen, _ = chain.step(names, [len(values) for values in options], score)
+            if chosen is None:
+                unchecked[at] = True
+                continue
+            words = evaluate(chosen[None, :])
+            for elem in range(n_elem):
+                same = np.nonzero(words[elem][0] == logged[elem])[0] if logged is not None else []
+                data[at, elem] = words[elem][0][same[0] if len(same) else 0]
+        return unchecked
 
 
 # ---------------------------------------------------------------------------

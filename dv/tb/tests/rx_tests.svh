@@ -1177,6 +1177,110 @@ task automatic rx_test_random(input int rounds);
   rx_expect_compared(500);
 endtask
 
+// DC, GAIN, SKEW, ELEM_EN and MAST_IDX changed while random traffic flows through them
+task automatic rx_test_static_live(input int rounds);
+  int order[$];
+  int chosen[3];
+  int elem;
+  int beam;
+  int kind;
+  int writes;
+  int skew;
+  int skew_of[N_ELEM];
+  logic [N_ELEM-1:0] enable;
+  logic [15:0] addr;
+  logic [31:0] value;
+  logic [31:0] data;
+
+  if (N_ELEM < 3) begin
+    rx_fail("needs three elements or more");
+    return;
+  end
+  axil_order = 3;
+  axil_ready_random = 1'b1;
+  rx_setup(2, 17);
+  for (int e = 0; e < N_ELEM; e++) begin
+    skew_of[e] = 0;
+    order.push_back(e);
+  end
+  order.shuffle();
+  for (int k = 0; k < 3; k++) chosen[k] = order[k];
+  enable = '1;
+  $display("[%0d] rx: static settings of elements %0d, %0d and %0d change under traffic",
+           cyc_now(), chosen[0], chosen[1], chosen[2]);
+
+  // Settled traffic for the bench predictor
+  elem_random(80);
+  expect_outputs_per_valid(1);
+  wait_cycles(300);
+
+  // The bench predictor and the sink's valid check assume settings fixed over a sample's
+  // flight, so they stand aside and the model checks every sample of the rounds.
+  expect_outputs_per_valid(0);
+  rx_predict_on = 0;
+  wait_cycles(L_RX + SKEW_MAX + N_TAP + 4);
+
+  for (int round = 0; round < rounds; round++) begin
+    elem_random(round % 3 == 0 ? 100 : (round % 3 == 1 ? 60 : 25));
+    writes = $urandom_range(1, 4);
+    for (int w = 0; w < writes; w++) begin
+      elem = chosen[$urandom_range(0, 2)];
+      kind = $urandom_range(0, 5);
+      case (kind)
+        0: begin
+          addr  = elem_addr(elem, OFS_DC);
+          value = {16'($signed(11'($urandom))), 16'($signed(11'($urandom)))};
+        end
+        1: begin
+          addr  = elem_addr(elem, OFS_GAIN_I);
+          value = 32'(65536 + $signed(14'($urandom)));
+        end
+        2: begin
+          addr  = elem_addr(elem, OFS_GAIN_Q);
+          value = 32'(18'($signed(14'($urandom))));
+        end
+        3: begin
+          do skew = $urandom_range(0, SKEW_MAX); while (skew == skew_of[elem]);
+          skew_of[elem] = skew;
+          addr = elem_addr(elem, OFS_SKEW);
+          value = 32'(skew);
+        end
+        4: begin
+          enable[elem] = ~enable[elem];
+          addr = ADDR_ELEM_EN;
+          value = 32'(enable);
+        end
+        default: begin
+          beam  = $urandom_range(0, N_BEAM - 1);
+          addr  = beam_addr(beam, OFS_BEAM_CFG);
+          value = {16'd0, 8'($urandom_range(0, N_MAST - 1)), 8'd0};
+        end
+      endcase
+      reg_write(addr, value);
+      $display("[%0d] rx: round %0d, change %0d: %04h = %08h, BVALID in %0d", cyc_now(), round, w,
+               addr, value, b_last_cyc);
+      wait_cycles($urandom_range(0, 1) ? $urandom_range(0, 6) : $urandom_range(7, 40));
+    end
+
+    // Keep each round's samples in flight apart from the next round's
+    wait_cycles(L_RX + SKEW_MAX + N_TAP + $urandom_range(0, 60));
+  end
+
+  // Settled traffic again, then the counters of the changed elements
+  rx_drain();
+  rx_predict_on = 1;
+  elem_random(70);
+  expect_outputs_per_valid(1);
+  wait_cycles(400);
+  rx_drain();
+  for (int k = 0; k < 3; k++) begin
+    reg_read(elem_addr(chosen[k], OFS_FS_CNT), data);
+    reg_read(elem_addr(chosen[k], OFS_SAT_CNT), data);
+    reg_read(elem_addr(chosen[k], OFS_MISS_CNT), data);
+  end
+  rx_expect_compared(500);
+endtask
+
 // Each test body runs in a process of its own. Some simulators inline every task into its caller,
 // and one process holding all tests grows too large to compile.
 int rx_run_id = -1;
@@ -1278,6 +1382,12 @@ initial begin
   rx_run_done = 1;
 end
 
+initial begin
+  wait (rx_run_id == 16);
+  rx_test_static_live(20);
+  rx_run_done = 1;
+end
+
 task automatic run_rx_test(input string name, output bit found);
   int id;
   case (name)
@@ -1297,6 +1407,7 @@ task automatic run_rx_test(input string name, output bit found);
     "rx_random_rinit": id = 13;
     "rx_sweep": id = 14;
     "rx_counter_saturation": id = 15;
+    "rx_static_live": id = 16;
     default: id = -1;
   endcase
   found = (id >= 0);

@@ -510,6 +510,66 @@ task automatic tx_test_beam_selects();
   tx_report("beam selects");
 endtask
 
+// TX_CONJ, TX_CAL_I and TX_CAL_Q changed under modem traffic
+task automatic tx_test_static_live(input int rounds);
+  logic [63:0] t;
+  logic [N_BEAM-1:0] conj;
+  logic [15:0] addr;
+  logic [31:0] value;
+  int beam;
+  int elem;
+  int kind;
+  int writes;
+
+  tx_start();
+  tx_modem_random(90, 14);
+  tx_enable(1);
+
+  // Coefficients on every beam and an NCO of its own, so that TX_CONJ shows on each
+  for (int b = 0; b < N_BEAM; b++) tx_fill_shadow(b, 16, 100, $urandom_range(64, 200), 24);
+  tx_wr(ADDR_SHADOW_CTRL, TX_BEAMS);
+  t = ts_now_model() + 300;
+  tx_command(KIND_SWAP, 0, t, TX_BEAMS, 32'd0);
+  for (int b = 0; b < N_BEAM; b++)
+    tx_command(KIND_NCO, b, t + 64'(b), 32'(400000 * (b + 1) + $urandom_range(0, 99999)), 32'd0);
+  while (ts_now_model() < t + 100) @(posedge clk);
+
+  conj = '0;
+  for (int round = 0; round < rounds; round++) begin
+    writes = $urandom_range(1, 4);
+    for (int w = 0; w < writes; w++) begin
+      beam = $urandom_range(0, N_BEAM - 1);
+      elem = $urandom_range(0, N_ELEM - 1);
+      kind = $urandom_range(0, 2);
+      case (kind)
+        0: begin
+          conj[beam] = ~conj[beam];
+          addr = beam_addr(beam, OFS_BEAM_CFG);
+          value = {31'd0, conj[beam]};
+        end
+        1: begin
+          addr  = elem_addr(elem, OFS_TX_CAL_I);
+          value = 32'(18'($urandom_range(40000, 90000)));
+        end
+        default: begin
+          addr  = elem_addr(elem, OFS_TX_CAL_Q);
+          value = 32'(18'($urandom_range(0, 60000) - 30000));
+        end
+      endcase
+      tx_wr(addr, value);
+      $display("[%0d] tx: round %0d, change %0d: %04h = %08h, BVALID in %0d", cyc_now(), round, w,
+               addr, value, b_last_cyc);
+      wait_cycles($urandom_range(0, 1) ? $urandom_range(0, 6) : $urandom_range(7, 30));
+    end
+
+    // Keep each round's samples in flight apart from the next round's
+    wait_cycles(L_TX + N_TAP + $urandom_range(0, 60));
+  end
+  wait_cycles(L_TX + 20);
+  measure("TX_CHECKED_ALL");
+  tx_report("static live");
+endtask
+
 task automatic run_tx_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -522,6 +582,7 @@ task automatic run_tx_test(input string name, output bit found);
     "tx_enable": tx_test_enable();
     "tx_sweep": tx_test_sweep();
     "tx_beam_selects": tx_test_beam_selects();
+    "tx_static_live": tx_test_static_live(20);
     default: found = 0;
   endcase
   if (found) $display("[%0d] tx: test %s body done, %0d errors", cyc_now(), name, tx_errors);
