@@ -13,6 +13,8 @@ M64 = (1 << 64) - 1
 FIELD_MASK = [0xFFFFFFFF, 0x00FFFFFF, 0x00FFFFFF, 0x8FF3FFFF]
 REG_RESET = {"start": 0, "coast": 4000000, "max": 40000000, "rate": 400000000}
 INPUTS = ("T", "RSTN", "CTL", "FSREF", "BM")
+# Tests whose predictions may leave the stated ranges, where only the saturation rule is checked
+BEYOND_RANGE_TESTS = ("geo_limits",)
 OFFSETS = {0xC0: "ctrl", 0xC4: "coast", 0xC8: "max", 0xCC: "rate", 0xD0: "status",
            0xD4: "pos", 0xD8: "vel", 0xDC: "ts"}
 
@@ -26,6 +28,7 @@ class Result:
     def __init__(self):
         self.failures = 0
         self.checked = defaultdict(int)
+        self.unchecked = defaultdict(int)
         self.worst = defaultdict(float)
 
     def fail(self, text):
@@ -43,6 +46,19 @@ class Result:
             self.fail(f"{where} {kind} {seen}, expected {expect:.3f} (bound {bound:.3f})")
         else:
             self.ok(kind)
+
+    def field(self, kind, seen, value, bound, low, high, where, in_range=True):
+        """Value beyond a limit by more than the bound must read as that limit."""
+        if value > high + bound or value < low - bound:
+            limit = high if value > high else low
+            if seen != limit:
+                self.fail(f"{where} {kind} {seen}, expected the limit {limit} (value {value:.1f})")
+            else:
+                self.ok(kind + " saturation")
+        elif in_range:
+            self.compare(kind, seen, min(max(value, low), high), bound, where)
+        else:
+            self.unchecked[kind] += 1
 
 
 class Model:
@@ -293,10 +309,14 @@ def main():
             result.ok(name + " event sets")
 
     check_mast_timing(model, mast_accesses, result)
-    check_predictions(model, geos, reset_cycles, unit_reset_cycles, result)
+    check_predictions(model, geos, reset_cycles, unit_reset_cycles, result,
+                      test in BEYOND_RANGE_TESTS)
 
     for kind in sorted(result.checked):
         print(f"check: {result.checked[kind]} {kind} checks")
+    for kind in sorted(result.unchecked):
+        print(f"check: {result.unchecked[kind]} {kind} outputs outside the stated ranges "
+              f"left unchecked")
     for kind in sorted(result.worst):
         print(f"check: largest {kind} error {result.worst[kind]:.3f} of its bound")
     if result.failures:
@@ -428,7 +448,7 @@ def check_mast_timing(model, accesses, result):
             result.ok("mast timing")
 
 
-def check_predictions(model, geos, reset_cycles, unit_reset_cycles, result):
+def check_predictions(model, geos, reset_cycles, unit_reset_cycles, result, beyond_range):
     n_beam = model.n_beam
     state = [[0] * 9 for _ in range(n_beam)]
     latencies = set()
@@ -455,7 +475,7 @@ def check_predictions(model, geos, reset_cycles, unit_reset_cycles, result):
         if lo < len(reset_cycles) and reset_cycles[lo] < cycle:
             state = [[0] * 9 for _ in range(n_beam)]
         previous_geo = cycle
-        check_one(info, fields, state, result)
+        check_one(info, fields, state, result, beyond_range)
     checked = [i for i in pending if "pos" in i]
     if checked:
         longest = max(i["age"] / float(i["rate"]) for i in checked)
@@ -469,20 +489,27 @@ def check_predictions(model, geos, reset_cycles, unit_reset_cycles, result):
         result.fail("no prediction was made")
 
 
-def check_one(info, fields, state, result):
+def check_one(info, fields, state, result, beyond_range):
     cycle = int(fields[1])
     where = f"[{cycle}]"
     if "pos" not in info:
         extrapolate(info)
+    rate = float(info["rate"])
+    fs_ref = info["fs_ref"] / 2.0 ** 24
+    settings_ok = (2.0 ** 24 <= rate <= 2.0 ** 32 - 1 and 2.0 ** -12 <= fs_ref <= 1.0
+                   and info["age"] / rate < 64.0)
+    train_ok = settings_ok and abs(info["vel"]) <= 256.0 and abs(info["acc"]) <= 64.0
     pos_out, vel_out = int(fields[3]), int(fields[4])
     pos = info["pos"] * 1024.0
     wrapped = pos_out - ((pos + 2 ** 31) % 2 ** 32 - 2 ** 31)
-    result.compare("position", wrapped + pos, pos, 1.0 + 2.0 ** -22 * abs(info["pos_delta"] * 1024),
-                   where)
-    result.compare("velocity", vel_out, info["vel"] * 65536.0,
-                   1.0 + 2.0 ** -22 * abs(info["vel_delta"] * 65536), where)
-    rate = float(info["rate"])
-    fs_ref = info["fs_ref"] / 2.0 ** 24
+    if train_ok or not beyond_range:
+        result.compare("position", wrapped + pos, pos,
+                       1.0 + 2.0 ** -22 * abs(info["pos_delta"] * 1024), where)
+    else:
+        result.unchecked["position"] += 1
+    result.field("velocity", vel_out, info["vel"] * 65536.0,
+                 1.0 + 2.0 ** -22 * abs(info["vel_delta"] * 65536), -2.0 ** 31, 2.0 ** 31 - 1,
+                 where, train_ok or not beyond_range)
     for b in range(len(state)):
         values = [int(x) for x in fields[6 + 9 * b:15 + 9 * b]]
         entry = info["entries"][b]
@@ -503,7 +530,8 @@ def check_one(info, fields, state, result):
         ratio = (entry[3] & 0xFFFF) / 2.0 ** 14
         dx = x - info["pos"]
         r = math.sqrt(dx * dx + y * y + h * h)
-        if r < 2.0 or abs(info["vel"]) > 256.0 or abs(info["acc"]) > 64.0:
+        in_range = train_ok and 2.0 <= r <= 2.0 ** 21
+        if not in_range and not beyond_range:
             result.fail(f"{where} beam {b} outside the stated range (r {r:.1f} m)")
             continue
         u, v = dx / r, y / r
@@ -515,22 +543,25 @@ def check_one(info, fields, state, result):
         rate_word = (term_a - term_c) * scale
         delay = r * rate / C_LIGHT * 256.0
         at = f"{where} beam {b} (r {r:.2f} m, u {u:.5f})"
-        result.compare("u", values[1], u * 16384.0, 2.0, at)
-        result.compare("v", values[2], v * 16384.0, 2.0, at)
-        result.compare("range", values[5], min(r * 1024.0, 2.0 ** 32 - 1),
-                       2.0 ** -18 * r * 1024.0 + 2.0, at)
-        result.compare("delay", values[6], min(delay, 2.0 ** 32 - 1), 2.0 ** -18 * delay + 2.0, at)
-        result.compare("doppler", values[7], clip32(doppler), 2.0 ** -16 * abs(doppler) + 4.0, at)
-        result.compare("rate", values[8], clip32(rate_word),
-                       2.0 ** -14 * (abs(term_a) + abs(term_c)) * scale + 4.0, at)
+        if in_range:
+            result.compare("u", values[1], u * 16384.0, 2.0, at)
+            result.compare("v", values[2], v * 16384.0, 2.0, at)
+        else:
+            result.unchecked["u"] += 1
+            result.unchecked["v"] += 1
+        result.field("range", values[5], r * 1024.0, 2.0 ** -18 * r * 1024.0 + 2.0, 0.0,
+                     2.0 ** 32 - 1, at, in_range)
+        result.field("delay", values[6], delay, 2.0 ** -18 * delay + 2.0, 0.0, 2.0 ** 32 - 1, at,
+                     in_range)
+        result.field("doppler", values[7], doppler, 2.0 ** -16 * abs(doppler) + 4.0, -2.0 ** 31,
+                     2.0 ** 31 - 1, at, in_range)
+        result.field("rate", values[8], rate_word,
+                     2.0 ** -14 * (abs(term_a) + abs(term_c)) * scale + 4.0, -2.0 ** 31,
+                     2.0 ** 31 - 1, at, in_range)
         if values[3] != entry[3] & 0xFFFF or values[4] != entry[3] >> 16 & 3:
             result.fail(f"{where} beam {b} carrier or slot differ from the entry")
         else:
             result.ok("carrier and slot")
-
-
-def clip32(value):
-    return max(-2.0 ** 31, min(2.0 ** 31 - 1, value))
 
 
 if __name__ == "__main__":

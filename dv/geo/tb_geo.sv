@@ -630,6 +630,113 @@ module tb_geo #(
     cnt_clr = 1'b0;
   endtask
 
+  // Masts of the limit cases
+  real limit_x[4];
+  real limit_y[4];
+  real limit_h[4];
+  int limit_carrier[4];
+
+  task automatic set_limit_mast(input int beam, input real x_m, input real y_m, input real h_m,
+                                input int carrier);
+    limit_x[beam] = x_m;
+    limit_y[beam] = y_m;
+    limit_h[beam] = h_m;
+    limit_carrier[beam] = carrier;
+  endtask
+
+  // Run one case near the output limits
+  task automatic limit_case(input string label, input logic [31:0] sample_rate,
+                            input logic [23:0] fs_ref, input longint unsigned age, input real pos_m,
+                            input real vel_mps, input real acc_mps2, input bit aim);
+    // Stop the beams and drop the record
+    @(negedge clk);
+    beam_mast_valid = '0;
+    ctl_rst = 1'b1;
+    idle(16);
+    @(negedge clk);
+    ctl_rst = 1'b0;
+
+    nav_write(`LSBF_REG_SAMPLE_RATE, sample_rate);
+    @(negedge clk);
+    cfg_fs_ref = fs_ref;
+    for (int b = 0; b < N_BEAM && b < 4; b++) begin
+      mst_write(N_USED + b, 0, 32'($rtoi(limit_x[b] * 1024.0)));
+      mst_write(N_USED + b, 1, {8'd0, 24'($rtoi(limit_y[b] * 1024.0))});
+      mst_write(N_USED + b, 2, {8'd0, 24'($rtoi(limit_h[b] * 1024.0))});
+      mst_write(N_USED + b, 3, {1'b1, 15'd0, 16'(limit_carrier[b])});
+    end
+
+    @(negedge clk);
+    for (int b = 0; b < N_BEAM && b < 4; b++) begin
+      beam_mast[b*IDX_W+:IDX_W] = 8'(N_USED + b);
+      beam_mast_valid[b] = aim;
+    end
+    send_record(now_val + 2 - age, pos_m, vel_mps, acc_mps2);
+    idle(1300);
+    $display("[%0d] limit case %s done", cyc, label);
+  endtask
+
+  // Drive each reachable saturation
+  task automatic limit_cases();
+    // Delay past 2^24 samples, all in range
+    set_limit_mast(0, 1_000_000.0, 5.0, 5.0, 16384);
+    set_limit_mast(1, 200_000.0, -4.0, 6.0, 20000);
+    set_limit_mast(2, -900_000.0, 3.0, 2.0, 16384);
+    set_limit_mast(3, 1_097_000.0, 8.0, 4.0, 16384);
+    limit_case("delay", 32'hFFFF_FFFF, 24'h03_A83B, 1000, -1_000_000.0, 100.0, 0.0, 1'b1);
+
+    // Negative rate beside the mast, all in range
+    set_limit_mast(0, 5000.0, 3.0, 0.0, 65535);
+    set_limit_mast(1, 5000.0, -2.5, 1.0, 65535);
+    set_limit_mast(2, 5000.0, 50.0, 0.0, 65535);
+    set_limit_mast(3, 5000.0, 0.0, 4.0, 40000);
+    limit_case("rate below", 32'd16_777_216, 24'h00_1000, 10, 5000.0, 200.0, 0.0, 1'b1);
+
+    // Rate either way, acceleration out of range
+    set_limit_mast(0, 6000.0, 3.0, 1.0, 65535);
+    set_limit_mast(1, 4000.0, -3.0, 1.0, 65535);
+    set_limit_mast(2, 5500.0, 10.0, 2.0, 65535);
+    set_limit_mast(3, 4990.0, 2.0, 2.0, 65535);
+    limit_case("rate above", 32'd16_777_216, 24'h00_1000, 10, 5000.0, 1.0, 20000.0, 1'b1);
+
+    // Curvature past its word at 300 m/s
+    set_limit_mast(0, 5000.0, 2.0, 0.0, 65535);
+    set_limit_mast(1, 5000.0, 0.0, -2.0, 65535);
+    set_limit_mast(2, 5000.0, 1.5, 1.5, 65535);
+    set_limit_mast(3, 5000.0, 2.5, 0.0, 30000);
+    limit_case("curvature", 32'd16_777_216, 24'h00_1000, 10, 5000.0, 300.0, 0.0, 1'b1);
+
+    // Doppler either way, FS_REF out of range
+    set_limit_mast(0, 5500.0, 4.0, 2.0, 16384);
+    set_limit_mast(1, 4500.0, -4.0, 2.0, 16384);
+    set_limit_mast(2, 5000.0, 3.0, 0.0, 16384);
+    set_limit_mast(3, 5100.0, 3.0, 3.0, 8192);
+    limit_case("doppler", `LSBF_SAMPLE_RATE_RESET, 24'h00_0001, 1000, 5000.0, 100.0, 0.0, 1'b1);
+
+    // Velocity past 2^15 m/s, beams idle
+    limit_case("velocity above", `LSBF_SAMPLE_RATE_RESET, 24'h03_A83B, 400_000, -100_000.0, 32767.9,
+               10000.0, 1'b0);
+    limit_case("velocity below", `LSBF_SAMPLE_RATE_RESET, 24'h03_A83B, 400_000, -100_000.0,
+               -32767.9, -10000.0, 1'b0);
+
+    // Range past 2^22 m
+    // The train is extrapolated 1 km beyond the end of the record's position field.
+    nav_write(`LSBF_REG_MAX_AGE, 32'hFFFF_FFFF);
+    set_limit_mast(0, 2_097_151.0, 8000.0, 8000.0, 16384);
+    set_limit_mast(1, 2_097_151.0, -8000.0, -8000.0, 16384);
+    set_limit_mast(2, 2_000_000.0, 0.0, 0.0, 16384);
+    set_limit_mast(3, 2_097_151.0, 8191.0, 0.0, 16384);
+    limit_case("range", `LSBF_SAMPLE_RATE_RESET, 24'h03_A83B, 1_600_000_000, -2_097_000.0, -250.0,
+               0.0, 1'b1);
+
+    // Restore the settings
+    nav_write(`LSBF_REG_MAX_AGE, `LSBF_MAX_AGE_RESET);
+    nav_write(`LSBF_REG_SAMPLE_RATE, `LSBF_SAMPLE_RATE_RESET);
+    @(negedge clk);
+    cfg_fs_ref = 24'h03_A83B;
+    beam_mast_valid = '0;
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "geo_pass";
     if (!$value$plusargs("LOGDIR=%s", log_dir)) log_dir = ".";
@@ -691,6 +798,9 @@ module tb_geo #(
       cfg_fs_ref = 24'h00_1234;
       nav_write(`LSBF_REG_SAMPLE_RATE, 32'd16_777_216);
       pass_masts(30, 0);
+    end else if (test_name == "geo_limits") begin
+      limit_cases();
+      $display("[%0d] limit cases done", cyc);
     end else begin
       $error("unknown test %s", test_name);
     end
