@@ -6,7 +6,9 @@ in it and had only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second reading of the
 plan against the requirements added cases 14 to 19, and case 20 comes
 from a weakness that the first release listed in its known issues. A review
-of the unit boundaries added cases 21 to 24. The table gives each
+of the unit boundaries added cases 21 to 24, and a review of training
+without self-cancellation added cases 25 to 29, whose fixes are not built
+yet. The table gives each
 failing case, its severity, the fix in the design and the test or run that
 covers it. A finding whose test fails or is missing is also listed in the
 known issues.
@@ -107,7 +109,7 @@ known issues.
      - medium
      - The engine count is derived from ``N_ELEM``.
      - Solver testbench ``interleave`` at N = 4, 16, 23 and 32 (10,379 cycles
-       at 32), ``adapt_train`` with ``N_ELEM=32`` (12,107 cycles)
+       at 32), ``adapt_train`` with ``N_ELEM=32`` (11,589 cycles)
    * - 11
      - The element path runs 17 cycles ahead of the beam path, so a training
        register of ``W`` lags held the wrong samples for the channel vector.
@@ -252,3 +254,67 @@ known issues.
        shift and the gain of a run before its ready mark.
      - ``bnd_gen_fields`` (generated swaps from adaptive to fallback weights
        and back, every ``m_beam`` and ``m_elem`` sample compared)
+   * - 25
+     - A delay error leaves part of the wanted signal in the covariance
+       after the known sequence is subtracted (0.43 of its power at half a
+       sample), so the first window on a new mast, half a sample off its
+       prediction at 20 dB element SNR, lost 10.6 dB more than an exact
+       solve at 16 elements.
+     - high
+     - The lane measures the lag, the fraction and a phase on the first
+       sequence, and captures the channel vector, the snapshots and the
+       training samples on the second at the corrected fraction, through an
+       interpolator matching the delayed sequence to about -50 dB.
+     - Not built (known issues). Planned: SINR scenarios at fractional
+       arrivals of 0, 0.25 and 0.5 samples and a first window half a sample
+       off its prediction, against the independent reference of case 28
+   * - 26
+     - The element path is not derotated, so the Doppler and carrier offset
+       turn the element phase over the window, and about phi^2/12 of the
+       signal stays in the covariance (0.053 at 200 kHz). At 9.1 kHz alone
+       32 elements at 20 dB lost 0.73 dB.
+     - medium
+     - The lane rotates the interpolated training samples by the beam's
+       NCO phase at the element path's timing, and the channel vector, the
+       sequence energy and the stored samples use the rotated sequence.
+     - Not built (known issues). Planned: SINR scenarios with carrier
+       offsets up to the NCO's range
+   * - 27
+     - With a 128-sample slot at stride 4, or a 256-sample slot at stride 8,
+       snapshot rows 32 to 63 fall outside the correlated span, keep the
+       payload at full strength and have no training sample to subtract,
+       costing 10 to 23 dB at 20 dB.
+     - high
+     - Capture starts at the paired lag, ``63 x stride + 1 <= L`` must
+       hold, a window that breaks it is refused with an error status, and
+       strides below 4 are allowed.
+     - Not built (known issues). Planned: short slots at the strides that
+       fit, and a refused configuration
+   * - 28
+     - A reference MVDR fed with the rows that the solver read takes its
+       expected value from the design's own subtraction, so every fault of
+       cases 25 to 27 would pass the SINR target, and with loading on raw
+       energy a check against the mean loss of a sample-covariance solve
+       hides 1.5 to 2.9 dB.
+     - high
+     - The reference model forms the signal-free rows in float64 from the
+       raw rows read back, the slot's sequence at the true arrival delay
+       and the true carrier phase, and both SINRs are taken with the true
+       covariance. Every scenario prints its loss against the clairvoyant
+       optimum.
+     - Not built (known issues). Planned: the 200 SINR scenarios against
+       that reference, with the new scenario kinds
+   * - 29
+     - Moving a timestamped swap to the end of a measurement interval split
+       it from the beam-map change of the same timestamp by up to 8,270
+       samples, without applying it on time or flagging it late.
+     - high
+     - A timestamped command is never moved. The scheduler and the tracker
+       time their own swaps and loads outside the intervals, an immediate
+       swap gets the interval's end at insertion, and a software command
+       inside an interval applies on time while the lane discards that
+       frame's measurement as a counted skip.
+     - Not built (known issues). Planned: a swap and a map change of one
+       timestamp inside an interval applying together on time with the
+       skip counted, and immediate swaps made ready in each cycle around
+       the interval's ends landing outside it

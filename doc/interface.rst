@@ -3187,8 +3187,9 @@ Slot conflicts
 ~~~~~~~~~~~~~~
 
 Two masts served at once must not share a training slot. The beams are
-ranked AHEAD, BEHIND, nearest spare, farthest spare. At every ``geo_valid``
-a beam that serves a mast, whose mast assignment has settled (two
+ranked AHEAD, BEHIND, nearest spare, farthest spare. At every ``geo_valid``,
+and again when the roles change at a committed boundary, a beam that serves a
+mast, whose mast assignment has settled (two
 ``geo_valid`` pulses) and whose ``geo_slot`` equals that of a higher-ranked
 settled beam is blocked: it gets no training window, and so it can never
 become ready for handover. ``INT_STAT.SLOT_CONFLICT`` sets when a beam

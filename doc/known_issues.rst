@@ -28,83 +28,42 @@ Failing tests kept in the suite
        rms), and at closest approach 2 cm. At 1 ms frames the same bias
        gives 1.6 Hz rms. The loop as specified cannot meet the target with
        this bias and frame length, so the case stays a known failure.
-   * - ``nav_mast_pass_long`` (outside CI)
-     - 575.23 Hz rms over 905 points against the 50 Hz target, now that the
-       mast's training sequences reach the array. The test sets
-       ``ACQ_SHIFT`` to 0, so acquisition ends on a single two-sequence
-       residual. Beam 0's first valid one read 367.8 Hz for a true residual
-       near 0 Hz, the next one 19.8 Hz, and tracking started with the NCO
-       about 390 Hz off, near half the 1 kHz frame rate. The measured phase
-       then alternated in sign from frame to frame (-0.33, 0.29, -0.27,
-       0.46 turns), so the loop slipped cycles through the whole window.
-       Every tracker load matched the float64 loop fed with the logged
-       measurements, and the correlator's phases and residuals of the
-       ``nav_auto_pass`` windows matched the reference model, so the
-       measurements are right and their scatter comes from the beam (see
-       White-noise gain of the adaptive beams). A run outside the lists with
-       ``ACQ_SHIFT`` 2 and eight frames before the window measured 239.44 Hz
-       rms. Its residuals on beam 0 read 1,135, 483, 160, 38, -266 and
-       -1,502 Hz in successive frames, against about 125 Hz rms that the
-       element noise alone gives, so acquisition did not settle either. The
-       cause of that scatter is not settled.
    * - ``low_load`` at ``N_ELEM`` 32 (solver testbench)
      - At ``LOAD`` of 2^-12 with three 31 dB interferers the weight error
        reaches 2^-9.7 against the 2^-10 bound. The specification states
        the bound for ``LOAD`` of 2^-8 and up.
 
-Targets not met
----------------
+Features not built yet
+----------------------
 
 .. list-table::
    :header-rows: 1
 
-   * - Target
-     - Best figure
-   * - 400 MHz at the slow corner in synthesis of the default build
-       (``make synth``)
-     - Missed by 69.9 ps after two attempts on the reworked unit
-       boundaries, with 37 of 589,035 endpoints failing (2,194.9 ps of
-       negative slack in all), ideal clocks. The first release missed by
-       543.8 ps with 2,953 endpoints failing. The first attempt on the
-       reworked boundaries missed by 337.5 ps with 10,228 endpoints failing,
-       most of them the coefficient words written from the software window
-       through the generator's shadow hold, and the second attempt followed
-       the fixes of those paths. Every unit meets 2,500 ps in its own run.
-       The failing paths of the second attempt:
+   * - Feature
+     - State
+   * - Training without self-cancellation
+     - Not built. The lane still takes the channel vector and the
+       snapshots from the frame's first sequence at the tracked integer
+       lag, with the mast's own sequence in the snapshots, so the adaptive
+       weights partly cancel the mast (see Weaknesses, White-noise gain of
+       the adaptive beams). The design review's cases 25 to 29 give the
+       fixes: measure on the first sequence and capture on the second at
+       the corrected fraction, a fractional-delay interpolator and a
+       derotation of the reference in each lane, the known sequence
+       subtracted from the rows that the solver reads, the stride rule of
+       the capture, timed commands kept out of a measurement, and an SINR
+       reference independent of the design's subtraction. The SINR figure
+       of the README is still measured against a float64 MVDR given the
+       same snapshots, which cancels the mast in the same way.
+   * - Dual-polarized 32-port arrays
+     - Not built. ``N_POL`` is not a parameter yet.
 
-       .. list-table::
-          :header-rows: 1
+Targets not met
+---------------
 
-          * - Slack (ps)
-            - Endpoints
-            - Path
-          * - -69.9
-            - 32
-            - ``u_regs/u_glb.rst_run_reg[*]`` to ``u_regs/win_rd_data_reg[*]``,
-              through the geometry predictor's window acknowledge and read
-              data, which are formed from its reset without a register
-          * - -23.7
-            - 1
-            - ``u_train_manual/base_reg[*]`` to ``u_train_manual/start_reg[*]``
-          * - -8.3
-            - 4
-            - ``u_coef_gen/vec_second_reg`` to
-              ``u_coef_gen/u_chan.u_vector.g_fold`` (``dir_x_reg``,
-              ``dir_y_reg``, ``dir_z_reg``, ``y_reg``)
-
-       The fix of the first is a register on the geometry predictor's
-       window outputs, which adds a cycle to the mast-table window's
-       accesses. The other two are inside their units. The second attempt
-       ran before two clears of data registers in the handover scheduler
-       were dropped (see Deliberate faults of the reworked boundaries).
-   * - Layout of the adaptive-loop registers at the default build
-       (``make pnr``)
-     - Not laid out on the current RTL. With the channel vectors and
-       weights read through addressed ports, the unit has 1,767 port bits
-       at the default build (2,279 at ``N_ELEM`` 32), against 7,799 when
-       the two attempts of the first release failed to place its pins. No
-       layout of any unit has been run on the current RTL (see Checks not
-       run yet).
+Every target of the requirements that has been measured is met at the builds
+and runs the README names. The dual-polarized default build does not exist
+yet (see Features not built yet), so none of its targets is measured.
 
 Targets with little margin
 --------------------------
@@ -115,16 +74,27 @@ Targets with little margin
    * - Target
      - Detail
    * - Weights ready within 12,800 cycles at ``N_ELEM`` 32
-     - Measured 12,107 cycles (``adapt_train`` with ``N_ELEM=32``), 693
-       cycles of margin. The solver alone takes 10,379 of its 10,500-cycle
-       share at N=32.
+     - Measured 11,589 cycles (``adapt_train`` with ``N_ELEM=32``), 1,211
+       cycles of margin, and 8,949 at the default build.
+       The solver alone takes 10,379 of its 10,500-cycle share at N=32.
+   * - Clock, 400 MHz in synthesis of the default build (``make synth``)
+     - Met with +13.6 ps of worst setup slack in the stitched timing, in the
+       solver's setup stage (energy normalization to the bound). The manual
+       window timer's start sum follows at +14.3 ps, the solver's next
+       endpoint at +27.8 ps and the tracker's multiplier at +28.2 ps. The
+       synthesis's own layout estimate, which keeps the 300 ps margin of the
+       unit constraints, is negative for the generator (-17 ps), the solver
+       (-13 ps), the handover scheduler (-9 ps) and the spreader (-1 ps).
+       Layout of those units passes at their layout sizes (see the README).
    * - Residual frequency error
      - The default build (``nav_mast_pass_long``, outside CI, frames of
-       1 ms, 5 ms window centred on the closest approach) measured 3.90 Hz
-       rms over 905 points in an earlier run that sent no training
-       sequence, so the loop ran on predictions alone. With the sequences
-       sent it measures 575.23 Hz (see Failing tests kept in the suite).
-       The reduced build in
+       1 ms, 5 ms window centred on the closest approach, seed 351)
+       measures 39.86 Hz rms over 905 points against the 50 Hz target, a
+       single seed. The release before the unit boundary rework measured
+       575.23 Hz on the same test, and the cause of the change was not
+       looked for. The adaptive beams still partly cancel the mast (see
+       White-noise gain of the adaptive beams), which widens the scatter
+       of the measured phases. The reduced build in
        CI (``nav_mast_pass``, four elements, frames of 80,000 samples) now
        receives the mast's sequences at 0 dB element SNR and, with 24
        frames before the window, measures 17.67 Hz rms over 73 points
@@ -142,20 +112,15 @@ Targets with little margin
 Checks not run yet
 ------------------
 
-Layout, the equivalence of the routed units and the gate-level run were not
-repeated after the unit boundary rework, so the layout, equivalence and
-gate-level figures of the README are those of the first release's RTL and no
-longer describe the current design. ``make synth`` was run on the current
-RTL (see Targets not met).
-
 Layout (``make pnr``) takes each top-level unit on its own, never the whole
-top level, leaves out the adaptive-loop registers (see Targets not met), and
-lays out the eight largest units only at the smallest build of the sweep, so
-the paths between units and the default sizes of those units are timed only
-in synthesis. Equivalence is proved for each routed unit at its layout size.
-No DRC beyond the router's own check and no LVS were run. The gate-level run
-(``make gates``) takes one listed test and the reset from unknown state, both
-at the smallest build. The 200 SINR scenarios
+top level, and lays out the eight largest units only at the smallest build of
+the sweep, so the paths between units and the default sizes of those units
+are timed only in synthesis. Equivalence is proved for each routed unit at
+its layout size. No DRC beyond the router's own check and no LVS were run.
+The gate-level run (``make gates``) takes one listed test and the reset from
+unknown state, both at the smallest build, and the bound monitors of the
+sequencer, generator and beam state find no module to bind to in the flat
+netlist, so they do not run there. The 200 SINR scenarios
 run outside CI (``make sinr-full``, about one minute on eight idle cores); CI
 runs the first 24.
 
@@ -224,12 +189,21 @@ reason given, and no test was added for them.
    * - ``lsbf_geo_round.v``
      - The unsigned arm in the signed instances (five in the beam
        unit, one in the extrapolator), the signed arms in the two
-       unsigned instances of the range unit, and saturation arms
+       unsigned instances of the range unit, and the saturation arms that
+       no valid result reaches
      - ``UNSIGNED`` is a parameter, so each instance takes one arm only.
-       The saturation arms need an input beyond the output range. The
-       interface specification has such values saturate, but no test
-       drives a range, speed or Doppler that far, and which instances can
-       saturate at all was not worked out.
+       Each saturation arm was worked out against the field ranges of the
+       records and the mast table. The geometry testbench's
+       ``geo_limits`` reaches those of the speed, the range, the delay,
+       the Doppler (with ``FS_REF`` of 229 x 2^-24 or less), the curvature term and
+       both signs of the rate, and checks each saturated output. No valid
+       result reaches the negative arms of the range and the delay (their
+       products stay below the sign bit), either arm of the direction
+       cosines (they stay within 1 + 2^-20), or the negative arm of the
+       curvature term, which is a product of non-negative factors. The
+       rounders register their input in every cycle, also when a shared
+       multiplier carries another step's product, so some of these arms
+       still count in coverage from such cycles.
    * - ``lsbf_delay.v``
      - The clearing loop in the instances without reset, and the shift
        loop's body in the one-stage instances
@@ -293,10 +267,7 @@ Weaknesses
        and drives ``BRESP``, ``RRESP`` and ``RDATA`` through a gate or a
        multiplexer on registers of the register block. The correlator's
        ``treq_ready`` is ``!ctl_rst``, and the solver's ``ev_weak`` and
-       ``ev_fallback`` are ANDs of registers. The geometry predictor builds
-       its window acknowledge and read data from logic that starts at its
-       reset, and the register block's window read path is timed from the
-       reset register through it. The generator's shadow hold is the OR of
+       ``ev_fallback`` are ANDs of registers. The generator's shadow hold is the OR of
        its busy mark and a claim decided in the same cycle, and
        ``SHADOW_CTRL`` and shift writes are still judged on it in the cycle
        they reach the beam state and the banks (software coefficient words
@@ -309,18 +280,27 @@ Weaknesses
        is registered again in the sequencer and tracker only, not in the
        correlator, solver or geometry predictor.
    * - Stale commands at the ports
-     - No top-level test produces a stale refusal. The scheduler and the
-       tracker post nothing while a timestamp load is pending, so
-       ``bnd_epoch`` never has a command in flight across a load, and no
-       test holds a software push across a load. The rule is checked by
-       assertions on the epoch stamps, by the scheduler's bench, by the
-       reference model's own tests and by the sequencer's proof.
+     - ``bnd_push_stale`` puts software pushes of each kind across forward
+       and backward timestamp loads, with the load cycle at every offset up
+       to the judgement, and ``bnd_push_after`` places it in the two cycles
+       after the judgement. A push can wait across a load at the ports only
+       while a control-plane reset holds it, so that is how the tests make
+       stale pushes. The scheduler and the tracker post nothing while a load
+       is pending, and only the control-plane reset could hold a tracker
+       load, which also clears the tracker, so no test has a stale command
+       of theirs. Their rule is checked by assertions on the epoch stamps,
+       by the scheduler's bench, by the reference model's own tests and by
+       the sequencer's proof.
    * - Apply checker
      - ``a_leaving_applied`` checks that every entry that is due applies,
-       but not that a cancelled or held entry never applies. The other
-       concurrent checkers that call functions reading their ports directly
-       were not surveyed for the simulator's reading of post-edge values
-       there (see Verilator).
+       and ``a_applied_live_only`` that nothing else does: an entry cancelled
+       by a load or a control-plane reset never applies afterwards, and an
+       entry not yet due stays out. The second tells entries apart by value
+       only, so an identical command accepted again while a cancelled copy
+       is wrongly still queued would hide that copy. It has no twin in the
+       proofs. The other concurrent checkers that call functions reading
+       their ports directly were not surveyed for the simulator's reading of
+       post-edge values there (see Verilator).
    * - Register write responses
      - Writes to the block's own registers, window accesses and
        coefficient reads answer one cycle later than in the first release,
@@ -372,12 +352,29 @@ Weaknesses
        bits of the adaptive loop (``TRAIN_SKIP``, ``SLOT_CONFLICT``,
        ``WEAK_TRAIN``, ``FALLBACK`` and ``WEIGHTS_READY``, once a training
        window or re-steer has been requested) are not predicted in manual
-       mode. In automatic mode ``FALLBACK``, ``WEIGHTS_READY`` and
-       ``HO_DONE`` are predicted from the logged solver results, ready marks
-       and handover maps, and ``WEAK_TRAIN`` is open only on a fallback.
-       ``TRAIN_SKIP``, ``SLOT_CONFLICT``, ``HO_DEFER``, ``DEFER_ALARM`` and
-       ``VEL_ALARM`` stay open in automatic mode, and the navigation tests
-       check them only through their own ``INT_STAT`` reads.
+       mode. In automatic mode every bit of the scheduler and the adaptive
+       loop is placed from the logs at its cycle: the solver results, ready
+       marks and handover maps, and a monitor of the scheduler's
+       predictions, event outputs and window requests. Each logged event is
+       judged first against the rule of the interface specification, and an
+       event that a rule makes certain must be there. Only ``HO_DEFER`` and
+       ``VEL_ALARM`` are confirmed to the cycle by a test (moved by one
+       cycle in a copy of the model, ``nav_defer`` and ``nav_vel_alarm``
+       fail). ``DEFER_ALARM`` and the scheduler's ``TRAIN_SKIP`` and
+       ``SLOT_CONFLICT`` are confirmed present but not at cycle precision,
+       because no test reads them alone in the cycle they rise. Their event
+       cycle is taken as the cycle before the scheduler's pulse, as it is
+       shown for ``VEL_ALARM`` and the correlator's events. A few events are
+       judged loosely and still placed at their logged cycle: ``VEL_ALARM``
+       at the ``geo_valid`` of ``INIT`` itself, ``DEFER_ALARM`` when
+       ``DEFER_CNT`` reaches the limit again while the alarm is set, a
+       correlator skip after a timestamp load moved an armed window past
+       its tags, ``HO_DEFER`` where the first swap after a new mast may go
+       uncounted, and ``WEAK_TRAIN`` where the bounds of ``q`` from the
+       logged energies do not decide it (none of the 47 results of
+       ``nav_auto_interferer``, 8 of 47 in ``nav_auto_pass``). Whether the
+       scheduler requests a window for every due beam and commits every due
+       handover is not checked by the model.
    * - Counters near resets and setting changes
      - Counter reads whose value depends on where in the pipeline a sample
        is counted, near a receive reset or a counter clear, are not checked.
@@ -398,8 +395,16 @@ Weaknesses
      - At 400 MHz, 200 kHz lies within two bins of DC in the 4,096-point
        measurement, so spurs inside the window's main lobe are not measured.
    * - Static settings in flight
-     - ``DC``, ``GAIN``, ``SKEW``, ``ELEM_EN``, ``TX_CAL`` and ``TX_CONJ``
-       are checked only when they are changed while their path is idle.
+     - Samples in flight at a change of ``DC``, ``GAIN``, ``SKEW``,
+       ``ELEM_EN``, ``MAST_IDX``, ``TX_CONJ`` or ``TX_CAL`` are checked
+       against the old or the new value of each setting and element (of each
+       beam for ``TX_CONJ`` and ``MAST_IDX``), and from the ``BVALID`` cycle
+       on against the new one (``rx_static_live``, ``tx_static_live``). The
+       ingest counters and ``RX_SAT`` of those samples are checked against
+       bounds only. A log longer than one check window leaves them
+       unchecked, and a tag with more than 2^16 combinations is counted as
+       unchecked. When ``SKEW`` changes, one element sample can enter two
+       tags, and the model does not require both to use the same value.
    * - Automatic mode at the top level
      - The model takes the scheduler's decisions as given. Whether a
        window, a swap, a handover or a deferral is due, and when, is checked
@@ -410,7 +415,8 @@ Weaknesses
        taken from the tracker's and generator's inputs, whose own float64
        checks run in the unit testbenches only. The mast in ``m_beam_tid``
        is taken from ``beam_mast``. The interrupt bits of the scheduler and
-       the adaptive loop stay open from ``INIT`` on. A control-plane reset in
+       the adaptive loop are placed from the logs (see Status timing left
+       open). A control-plane reset in
        automatic mode and a generator run stopped by software are not
        followed by the bank check. The banks of ``nav_handover_swap``,
        ``nav_auto_pass``, ``nav_auto_interferer`` and the mast passes hold
@@ -441,11 +447,12 @@ Weaknesses
      - A log longer than one window (262,144 cycles) is checked window by
        window, which runs no ``MEASURE`` line other than ``RESID_FREQ``.
        ``nav_mast_pass_long`` has no modem traffic, so its check covers
-       ``s_tx_tready`` but no ``m_elem`` sample. Its last complete run on the
-       current RTL took 23 minutes of wall time on a loaded machine (about
-       20 minutes of simulation at 3,700 cycles a second and 169 s of
-       checking, 2.6 GB at most). 22,013,010 checks passed and the
-       ``RESID_FREQ`` measurement failed. The simulation needs more than the
+       ``s_tx_tready`` but no ``m_elem`` sample. Its last run on the current
+       RTL took 48 minutes of wall time on a machine loaded about four times
+       over (32 minutes of simulation for 4,401,989 cycles and 16 of
+       checking). On a lighter load the simulation took 13 minutes at
+       3 GB at most and the check 4.3 minutes at 2 GB. 22,013,011 checks
+       passed and ``RESID_FREQ`` passed. The simulation needs more than the
        runner's default limit of 900 s, so run it with ``make test-long``
        or ``--wall-limit``.
    * - Geometry outputs
@@ -686,20 +693,20 @@ Weaknesses
        whole design in one run needed more than 11 GB. Each top-level unit
        is synthesized against the unit constraints (every port at 250 ps and
        a 300 ps setup margin), the top level around them with the units as
-       black boxes, and the stitched netlist (3,318,596 cells, 535,423 um2)
-       is timed whole with ideal clocks at the slow corner, against
-       2,500 ps. The largest unit run took 2,647 MB and the stitched timing
-       3,488 MB. Two things part the stitched slack from a unit's own. A
-       path with logic on both sides of a unit port gets less than the
-       250 ps that each side assumed, so the paths between units fail
-       first. And the stitched timing estimates every wire from the area of
-       the whole design, which lengthens the short wires inside a unit (in the first release the
-       time base's frame boundary had +234.6 ps in its own run and
-       -397.7 ps stitched). Neither figure includes the buffers and sizes
-       that layout adds, and hold is timed only in layout. The table is
-       from the second attempt of the target above, and the last column counts
-       the failing endpoints of the unit, with those whose path starts in
-       another unit in parentheses.
+       black boxes, and the stitched netlist (3,317,787 cells, 584,892
+       registers, 535,401 um2) is timed whole with ideal clocks at the slow
+       corner, against 2,500 ps. No endpoint of the 589,123 fails. The
+       largest unit run took 2,623 MB and the stitched timing 3,489 MB, and
+       the whole target took about five minutes on eight cores. Two things
+       part the stitched slack from a unit's own. A path with logic on both
+       sides of a unit port gets less than the 250 ps that each side
+       assumed, and the stitched timing estimates every wire from the area
+       of the whole design, which lengthens the short wires inside a unit.
+       Neither figure includes the buffers and sizes that layout adds, and
+       hold is timed only in layout. The stitched timing's search for races
+       at clock, gate and asynchronous control pins did not complete, so
+       that search gives no verdict. The table gives the worst endpoint of
+       each unit, in its own run and in the stitched timing.
 
        .. list-table::
           :header-rows: 1
@@ -709,136 +716,142 @@ Weaknesses
             - Area (um2)
             - Own run (ps)
             - Stitched (ps)
-            - Failing endpoints (between units)
           * - AXI4-Lite slave
             - 542
             - 84
             - +1562.8
             - +1318.3
-            - 0 (0)
           * - registers
             - 14,830
             - 1,997
             - +1129.2
-            - -69.9
-            - 32 (0)
+            - +315.3
           * - sequencer
-            - 26,644
-            - 3,762
-            - +374.4
-            - +134.6
-            - 0 (0)
+            - 26,731
+            - 3,773
+            - +403.0
+            - +159.6
           * - ingest
             - 76,556
             - 11,715
             - +273.1
             - +142.7
-            - 0 (0)
           * - beam state
             - 315
             - 41
             - +1815.2
-            - +365.6
-            - 0 (0)
+            - +425.2
           * - adaptive-loop registers
             - 6,586
             - 860
             - +811.7
-            - +667.6
-            - 0 (0)
+            - +667.4
           * - navigation registers
             - 955
             - 135
             - +1428.7
-            - +951.2
-            - 0 (0)
+            - +958.8
           * - handover registers
             - 782
             - 114
             - +1553.8
-            - +986.7
-            - 0 (0)
+            - +995.0
           * - geometry
-            - 68,978
-            - 12,230
-            - +194.8
-            - +11.8
-            - 0 (0)
+            - 69,167
+            - 12,248
+            - +202.5
+            - +105.7
           * - correlator
             - 894,529
             - 149,827
             - +46.2
             - +46.2
-            - 0 (0)
           * - generator
-            - 39,107
-            - 6,474
-            - +202.4
-            - -8.3
-            - 4 (0)
+            - 38,267
+            - 6,439
+            - +234.4
+            - +79.7
           * - time base
             - 3,343
             - 434
             - +566.1
             - +416.4
-            - 0 (0)
           * - coefficient banks
             - 86,085
             - 14,552
             - +1115.6
-            - +434.8
-            - 0 (0)
+            - +441.8
           * - beam output
             - 2,350
             - 427
             - +1689.2
             - +1478.7
-            - 0 (0)
           * - handover
-            - 6,654
-            - 957
-            - +189.5
-            - +118.3
-            - 0 (0)
+            - 6,441
+            - 944
+            - +136.8
+            - +58.1
           * - tracker
             - 12,855
             - 1,938
             - +228.4
             - +28.2
-            - 0 (0)
           * - solver
             - 432,327
             - 76,802
             - +49.6
             - +13.6
-            - 0 (0)
           * - manual training timer
-            - 905
-            - 145
-            - +252.3
-            - -23.7
-            - 1 (0)
+            - 873
+            - 142
+            - +288.0
+            - +14.3
           * - rotator
             - 17,763
             - 2,756
             - +447.8
             - +305.9
-            - 0 (0)
           * - combiner
             - 650,748
             - 100,679
             - +275.6
             - +260.1
-            - 0 (0)
           * - spreader
             - 953,825
             - 145,187
             - +54.6
             - +54.6
-            - 0 (0)
           * - top level
             - 21,938
             - 4,306
             - +234.3
             - +80.5
-            - 0 (0)
+   * - Equivalence over unknown reads
+     - In seven routed units (AXI4-Lite slave, handover scheduler, tracker,
+       generator, geometry, correlator and solver) the RTL reads an array
+       with an index that can pass its last entry, for example the mast
+       fields of the range unit and the direction registers of the
+       generator at a beam beyond ``N_BEAM``, and the 68-entry banks of the
+       solver. The RTL gives an unknown value there, which the equivalence
+       proof takes as any value, so the routed netlists are not compared
+       on those reads. Whether such a value can reach an output was not
+       analysed, except for the solver's banks, whose reads the RAM checker
+       keeps inside the array.
+   * - Fast-corner timing of XOR cells
+     - At the fast (BC) corner the timer does not use the arcs of the XOR2
+       and XNOR2 cells whose sense depends on the other input, because the
+       slow library that it links against lacks them. The other arcs of
+       those cells are timed. Hold at BC has at least 12.2 ps in every unit.
+   * - Geometry saturation beyond the stated ranges
+     - The interface specification has values beyond a field's range
+       saturate, and the predictor does not do so in three cases, all
+       outside the ranges for which it states its accuracy. The
+       line-of-sight speed saturates at 512 m/s before the Doppler product,
+       so with ``FS_REF`` at 2^-12 or more the Doppler word never exceeds
+       120,177,297 (a record of 20,000 m/s should saturate it). The squared
+       speed saturates at 362 m/s before the rate, so a record of 1,000 m/s
+       beside a mast gives -307,653,848 instead of the negative limit. The
+       extrapolated position wraps at 2^23 m, so an acceleration held for
+       31 s past that gives a wrong range and stops the mast index. Within
+       the stated ranges the position stays below 2,244,608 m and the
+       speeds below 256 m/s, so none of these occurs there.

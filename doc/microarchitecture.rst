@@ -962,7 +962,9 @@ Handover scheduler
 
 - The scheduler raises its own ``ev_ho_train_skip`` and
   ``ev_ho_slot_conflict``, which the top level ORs with the correlator's
-  ``ev_train_skip`` and ``ev_slot_conflict``.
+  ``ev_train_skip`` and ``ev_slot_conflict``, and ``ev_ho_defer``,
+  ``ev_defer_alarm`` and ``ev_vel_alarm``. Each event pulses from a register
+  in the cycle after the event.
 - The scheduler also reads ``load_pending``, ``frame_last``,
   ``cfg_frame_len``, the per-beam ``TRAIN_OFFSET`` and ``geo_u``, ``geo_v``,
   ``geo_range`` of every beam. It does not use ``geo_stale``. The AHEAD

@@ -76,6 +76,9 @@ initial reset. Numbers are hexadecimal unless stated.
      - ``cyc IRQ v``
      - ``irq`` changed to ``v``
    * - ``ev.txt``
+     - ``cyc A addr``
+     - a write whose address and data have both been taken in that cycle
+   * - ``ev.txt``
      - ``cyc END``
      - last cycle logged
    * - ``out.txt``
@@ -117,6 +120,23 @@ initial reset. Numbers are hexadecimal unless stated.
      - ``cyc T mask``, ``cyc U beam u v carrier steer``
      - ``resteer_req``, and the generator's direction inputs of a beam
        whenever they change
+   * - ``gen.txt``
+     - ``cyc F beam weak h_exp e_ref energy``
+     - after each ``W`` line: the solver's ``WEAK`` flag, the channel
+       vector's exponent, ``E_ref`` and the snapshot energy of the beam
+   * - ``ho.txt``
+     - ``cyc A vel slot u range delay ...``
+     - the scheduler's inputs at each ``geo_valid``: ``geo_vel`` and, per
+       beam, ``geo_slot``, ``geo_u``, ``geo_range`` and ``geo_delay``
+   * - ``ho.txt``
+     - ``cyc E defer alarm vel skip conflict corr_skip corr_conflict``
+     - a cycle with one of the scheduler's or the correlator's event pulses
+       (``HO_DEFER``, ``DEFER_ALARM``, ``VEL_ALARM``, the scheduler's and the
+       correlator's ``TRAIN_SKIP`` and ``SLOT_CONFLICT``)
+   * - ``ho.txt``
+     - ``cyc Y ...``, ``cyc Z beam``
+     - a window request that the correlator takes, and a correlator result
+       (``res_valid``)
    * - ``discard.txt``
      - ``cyc D mask``
      - the scheduler's ``ho_discard``
@@ -157,7 +177,14 @@ generator's coefficients and shifts into the beam's shadow, marks the shadow
 ready a cycle after ``gen_ready``, frees it a cycle after ``ho_discard``, and
 takes the mast of ``m_beam_tid`` from ``beam_mast`` while ``CTRL.AUTO`` is
 set. Every ``m_beam`` and ``m_elem`` sample, the beam-state reads and
-``irq`` are then predicted as in manual mode. ``FALLBACK`` is set in the
+``irq`` are then predicted as in manual mode. The interrupt bits of the
+scheduler and the adaptive loop are placed from the logs: ``FALLBACK`` and
+``WEAK_TRAIN`` from the solver results, the latter judged against bounds of
+``q`` from the logged energies, ``WEIGHTS_READY`` from the ready marks,
+``HO_DONE`` from the handover maps, and ``HO_DEFER``, ``DEFER_ALARM``,
+``VEL_ALARM``, ``TRAIN_SKIP`` and ``SLOT_CONFLICT`` from ``ho.txt``. Each
+event is judged against the rule of the interface specification before it
+is placed, and an event that a rule makes certain must be logged. ``FALLBACK`` is set in the
 cycle of each logged fallback result, ``WEIGHTS_READY`` in the cycle of each
 logged ``gen_ready``, and ``HO_DONE`` in the cycle where ``now`` reaches the
 timestamp of each applied handover map, so ``INT_STAT`` reads and ``irq``
@@ -224,6 +251,9 @@ design from random register values.
        ``rx_counter_saturation``
    * - Random traffic, random start state, parameter sweep
      - ``rx_random``, ``rx_random_rinit``, ``rx_sweep``
+   * - ``DC``, ``GAIN``, ``SKEW``, ``ELEM_EN`` and ``MAST_IDX`` changed
+       under traffic, every in-flight sample old or new per setting
+     - ``rx_static_live``
    * - Timed command boundary, immediates, bursts, full queue, invalid
        commands
      - ``ctl_timed``, ``ctl_nco_burst``, ``ctl_invalid``
@@ -306,6 +336,9 @@ the model checks every sample as described in Automatic mode.
        its own sample, every bank with its own coefficients, transmit gain
        and shifts, every ``m_elem`` sample compared
      - ``tx_beam_selects``
+   * - ``TX_CONJ`` and ``TX_CAL`` changed under modem traffic, every
+       in-flight sample old or new per setting
+     - ``tx_static_live``
    * - Navigation records, readiness, timestamp loads, mast table,
        staleness
      - ``nav_records``, ``nav_ready``, ``nav_tsload``, ``nav_mast_table``,
@@ -387,8 +420,10 @@ The unit boundary tests (``dv/tests/bnd.list``) cover the review's cases 21
 to 24. The model judges a command whose epoch differs from the epoch of its
 judgement cycle as stale, before any other reason, and counts it in
 ``CANCEL_CNT`` with ``INT_STAT.CANCEL``. The epoch is 0 after ``rst_n`` and
-toggles in each load cycle. A software push that meets no other source
-carries the epoch of its own judgement. A command of the scheduler or the
+toggles in each load cycle. A software push carries the epoch of its
+planning cycle, the cycle in which the sequencer first sees it. That is its
+``A`` line of ``ev.txt`` plus the shortest lag from such a line to the
+judgement among the log's pushes that did not wait. A command of the scheduler or the
 tracker carries the epoch that ``cmd.txt`` logs beside it. Where the log has
 none, a tracker load carries the epoch of its cycle ``c``, found from its
 timestamp, and a scheduler command the epoch of the cycle before the
@@ -438,6 +473,27 @@ cycle later.
        that the re-steer reads
      - The first bank marked ready after each result against that result's
        solution
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checked
+   * - ``bnd_push_stale``
+     - A swap of a ready shadow, an NCO load and a map change pushed by
+       software across forward and backward loads, lone and held by a
+       control-plane reset from their planning cycle to their judgement,
+       with the load cycle in every cycle from two before the planning
+       cycle to the judgement and once well after it
+     - The response, ``SEQ_STATUS``, ``LAST_INS_*``, ``LATE_TS``,
+       ``LATE_CMD``, ``CANCEL_CNT``, ``INT_STAT`` and the shadow states of
+       each push, and after a backward load that only a push taken on the
+       loaded base lands
+   * - ``bnd_push_after``
+     - The same pushes with the load cycle one and two cycles after their
+       judgement
+     - Each push is queued with ``OKAY`` and cancelled by the load
 
 The posting cycles are not visible at the ports, so ``bnd_epoch`` measures
 each one to within a read and sweeps that range widened by two cycles each
@@ -506,7 +562,10 @@ line the runner cannot read stops the run.
      - random traffic with swaps, map changes, enables, resets and
        underflow at five builds
    * - Geometry predictor
-     - a train passing several masts, records, staleness, table sizes
+     - a train passing several masts, records, staleness, table sizes,
+       and records and table entries beyond the stated accuracy ranges
+       that drive speed, range, delay, Doppler, curvature and rate into
+       saturation (``geo_limits``)
    * - Handover scheduler
      - a train passing four masts, a navigation stall, deferral to the
        limit, a velocity reversal, a refused swap and its discard, a slot
