@@ -515,39 +515,29 @@ Weaknesses
        netlist. The solver never reads there, which only the RAM checker
        guards.
    * - Deliberate faults waived
-     - ``m23`` (a padded operand of the adder tree) is waived, because the
-       padded operand exists only in a single-operand tree and no legal
-       build has fewer than four combiner operands. ``m59`` (the reset value
-       of the register read's coefficient flag) is waived, because the first
-       read overwrites the flag before it can be acknowledged and the read
-       data is taken only with the acknowledge. A proof that pairs the
-       registers of both copies cannot close on it, since they differ in
-       reset, and no proof under the read protocol was written.
-   * - Deliberate faults of the reworked boundaries
-     - The fault table does not yet hold faults drawn in the files that the
-       unit boundary rework changed. A control and a data fault were drawn
-       in each of those 29 files (58 faults) and searched against the unit
-       benches and the quick top-level tests, most of them on the RTL before
-       its last timing fixes. 38 were caught (two by the new assertions
-       below), 11 were proved equivalent by pairing registers, and the lines
-       of 4 were changed again (two by later timing fixes, two by the
-       clears dropped below). Five survived every test: the default of the
-       navigation registers' address decode (no address of the window
-       reaches it), the wait of the solver's beam sequencer before it reads
-       the triangle (the results do not change, and no check fixes the
-       solver's cycle count), the control-plane reset of the solver's result
-       mark (it differs only for a result published in the reset's first
-       cycle), the rounding direction of the solves (no check is bit-exact
-       on the solver), and the manual training timer's clear on a stop, whose
-       effect was not analysed. A table with a
-       row that has no verdict fails the recheck, so these faults will join
-       the table with tests for the survivors. Four other survivors led to
-       changes in the design and its checks: the clear values of the
-       handover scheduler's commit timestamp and window base, which nothing
-       reads before they are loaded, were dropped, and two new assertions
-       check that the correlator reads the snapshot RAM for the solver only
-       after a request and that the sequencer's apply compare time is
-       ``now + A + 1`` in every cycle.
+     - No row of the fault table is waived. ``m23`` (a padded operand of the
+       adder tree) is caught by ``tx_sweep`` at one tap, where the transmit
+       element's tree has a padded operand, and the line of ``m59`` is gone.
+   * - Deliberate faults that survive
+     - The faults drawn in the files of the unit boundary rework and of the
+       timing fixes (``m71`` to ``m136``, two a file, drawn again by the
+       script from the same seed as the earlier draw of those files, which
+       had been left out of the table) were searched against the unit
+       benches and the 40 quick top-level tests. Eight rows have neither a
+       catching test nor a proof. ``m112`` (the zero padding of the
+       navigation window's start index), ``m124`` (the padding of the
+       tracker's acquisition threshold), ``m129`` and ``m130`` (the
+       generator's square root and reciprocal of a constant) passed every
+       case of their unit bench and every quick test, and no proof was
+       written for them. ``m116`` (the latency that the
+       solver's beam sequencer waits before it reads the triangle) only
+       shortens a beam's solve by 4 cycles, and no check fixes the solver's
+       cycle count. For ``m120`` (the time base's load count), ``m132``
+       (the geometry's rate normalization reset) and ``m134`` (a sign
+       extension in the handover decision) the search was stopped before
+       its end, after 37, 26 and none of the quick tests. The recheck of the
+       table prints each of them and passes them only because this entry
+       names them.
    * - ``NCO_PHASE`` reads
      - The interface specification samples the phase at the read without
        naming the cycle, so the reference model leaves ``NCO_PHASE`` reads

@@ -140,6 +140,23 @@ module tb_train_manual;
     repeat (10) @(negedge clk);
     expect_beams("requests after the reset", '{0, 2, 3});
 
+    // A boundary in the last cycle of automatic mode or of the reset notes nothing
+    ctrl_auto = 1;
+    repeat (3) @(negedge clk);
+    boundary(64'd6000);
+    ctrl_auto = 0;
+    repeat (10) @(negedge clk);
+    expect_beams("boundary in automatic mode", none);
+    ctl_rst = 1;
+    repeat (3) @(negedge clk);
+    boundary(64'd7000);
+    ctl_rst = 0;
+    repeat (10) @(negedge clk);
+    expect_beams("boundary in the control-plane reset", none);
+    boundary(64'd8000);
+    repeat (10) @(negedge clk);
+    expect_beams("requests after automatic mode and the reset", '{0, 2, 3});
+
     if (errors != 0) $error("tb_train_manual: %0d errors", errors);
     else $display("tb_train_manual: PASS");
     $finish;

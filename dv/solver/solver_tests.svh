@@ -474,6 +474,32 @@ task automatic run_named(input string test);
       solve_all();
       for (int b = 0; b < N_BEAM; b++) check_weights(b);
     end
+
+    // A held result is reported two cycles after its hold ends, so a
+    // control-plane reset that starts one cycle after the hold ends must
+    // still clear it
+    "soft_reset_report": begin
+      make_beam(0, 1, 20.0, 5.0, -1, 0, 1.0);
+      hold_force[0] <= 1'b1;
+      start_beams();
+      while (!dut.u_solve.ready_reg[0]) @(posedge clk);
+      repeat (20) @(posedge clk);
+      $display("[%0d] releasing beam 0 and starting the reset a cycle later", cycle);
+      hold_force[0] <= 1'b0;
+      @(posedge clk);
+      ctl_rst <= 1'b1;
+      repeat (`LSBF_RST_LEN) @(posedge clk);
+      ctl_rst <= 1'b0;
+      repeat (200) @(posedge clk);
+      if (results != 0) begin
+        $error("%0d results reported for a result cleared before its report", results);
+        errors++;
+      end
+      clear_beams();
+      for (int b = 0; b < N_BEAM; b++) make_beam(b, 2, 25.0, 5.0, -1, 0, 1.0);
+      solve_all();
+      for (int b = 0; b < N_BEAM; b++) check_weights(b);
+    end
 `endif
 
     default: $fatal(1, "unknown test %s", test);

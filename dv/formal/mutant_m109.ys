@@ -1,0 +1,44 @@
+# Equivalence of the register block with the deliberate fault m109, at four elements, one beam, one tap and 16 masts
+# make mutants lays out the folder: gold/ holds the RTL, rtl/ the faulty copy
+
+# Keep the register block and the sequencer of the top level
+# The fault leaves the push wait flag set after an outcome, and the flag is read only with an outcome
+# for software. The sequencer reports an outcome only in the cycle after it takes a command, which sets
+# the flag in both copies, so the pair is proved together and the flag itself is left unpaired. Every
+# other unit is removed and the nets it drove become free inputs.
+
+# Read the unchanged RTL
+read_verilog -sv -Igold gold/lsbf_regs_glb.v gold/lsbf_regs_beam.v gold/lsbf_regs_elem.v gold/lsbf_regs_coef.v gold/lsbf_irq.v gold/lsbf_regs.v gold/lsbf_sequencer.v gold/lsbf_top.v
+chparam -set N_ELEM 4 -set N_BEAM 1 -set N_TAP 1 -set N_MAST 16 lsbf_top
+hierarchy -top lsbf_top
+delete lsbf_top/c:* lsbf_top/c:$* %d lsbf_top/c:u_regs lsbf_top/c:u_sequencer %u %d
+delete -port lsbf_top/w:*
+setundef -undriven -expose lsbf_top
+expose lsbf_top/c:u_regs lsbf_top/c:u_sequencer %u %co1 lsbf_top/c:u_regs lsbf_top/c:u_sequencer %u %d
+rename lsbf_top gold
+prep -flatten -top gold
+rename -hide w:u_regs.u_glb.push_wait_reg
+design -stash gold
+
+# Read the faulty copy the same way
+read_verilog -sv -Irtl rtl/lsbf_regs_glb.v rtl/lsbf_regs_beam.v rtl/lsbf_regs_elem.v rtl/lsbf_regs_coef.v rtl/lsbf_irq.v rtl/lsbf_regs.v rtl/lsbf_sequencer.v rtl/lsbf_top.v
+chparam -set N_ELEM 4 -set N_BEAM 1 -set N_TAP 1 -set N_MAST 16 lsbf_top
+hierarchy -top lsbf_top
+delete lsbf_top/c:* lsbf_top/c:$* %d lsbf_top/c:u_regs lsbf_top/c:u_sequencer %u %d
+delete -port lsbf_top/w:*
+setundef -undriven -expose lsbf_top
+expose lsbf_top/c:u_regs lsbf_top/c:u_sequencer %u %co1 lsbf_top/c:u_regs lsbf_top/c:u_sequencer %u %d
+rename lsbf_top gate
+prep -flatten -top gate
+rename -hide w:u_regs.u_glb.push_wait_reg
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+
+# Pair the registers by name and prove every pair from the two cycles before it
+# equiv_induct is left out, because it takes every pair as equal in the first cycles without proving it.
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_struct
+equiv_simple -seq 2
+equiv_status -assert

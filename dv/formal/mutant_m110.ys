@@ -1,0 +1,24 @@
+# Equivalence of the global registers with the deliberate fault m110, at four elements, one beam, one tap and 16 masts
+# make mutants lays out the folder: gold/ holds the RTL, rtl/ the faulty copy
+
+# Read both designs
+read_verilog -sv -Igold gold/lsbf_regs_glb.v
+chparam -set N_ELEM 4 -set N_BEAM 1 -set N_TAP 1 -set N_MAST 16 lsbf_regs_glb
+prep -flatten -top lsbf_regs_glb
+rename lsbf_regs_glb gold
+design -stash gold
+read_verilog -sv -Irtl rtl/lsbf_regs_glb.v
+chparam -set N_ELEM 4 -set N_BEAM 1 -set N_TAP 1 -set N_MAST 16 lsbf_regs_glb
+prep -flatten -top lsbf_regs_glb
+rename lsbf_regs_glb gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+
+# Pair the registers by name and prove every pair from the two cycles before it
+# equiv_induct is left out, because it takes every pair as equal in the first cycles without proving it.
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_struct
+equiv_simple -seq 2
+equiv_status -assert

@@ -1,0 +1,24 @@
+# Equivalence of the handover's training window with the deliberate fault m96, at one beam
+# make mutants lays out the folder: gold/ holds the RTL, rtl/ the faulty copy
+
+# Read both designs
+read_verilog -sv -Igold gold/lsbf_ho_window.v
+chparam -set N_BEAM 1 lsbf_ho_window
+prep -flatten -top lsbf_ho_window
+rename lsbf_ho_window gold
+design -stash gold
+read_verilog -sv -Irtl rtl/lsbf_ho_window.v
+chparam -set N_BEAM 1 lsbf_ho_window
+prep -flatten -top lsbf_ho_window
+rename lsbf_ho_window gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+
+# Pair the registers by name and prove every pair from the two cycles before it
+# equiv_induct is left out, because it takes every pair as equal in the first cycles without proving it.
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_struct
+equiv_simple -seq 2
+equiv_status -assert
