@@ -578,17 +578,26 @@ Weaknesses
      - ``make vl-all`` builds one Verilator bench per parameter set of the
        test lists, each holding the tests of every area, runs every list
        entry on them with assertions on and merges the coverage of the
-       passed tests (``make vl-coverage``). It was last run in full before
-       the register master below was changed and the benches were
-       optimized, when 99 of 103 entries passed, ``ctl_tsload`` failed for
-       the second fault below, and the three entries of the largest build
-       (``N_ELEM=32``, ``N_BEAM=4``, ``N_TAP=5``) were not run because its
-       bench was still compiling. It has not been run in full since. With
-       the build settings below, the largest build's bench was built on its
-       own and its three entries (``rx_sweep``, ``rx_swap_timed`` and
-       ``tx_sweep``) passed on it in 43 to 102 s each. Verilator draws other
-       random values than the simulator for the same seed, so its runs are
-       further scenarios and not repeats.
+       passed tests (``make vl-coverage``). It was run in full on the RTL
+       before the sequencer's judgement of the epoch was delayed with its
+       copy of ``now``: all 15 benches built, and 130 of 130 entries passed,
+       the three of the largest build (``N_ELEM=32``, ``N_BEAM=4``,
+       ``N_TAP=5``) among them (``rx_sweep`` in 211 s, ``rx_swap_timed`` in
+       152 s, ``tx_sweep`` in 130 s). Its top-level coverage reached 98.7%
+       of lines and 98.3% of branches once per source point. ``make
+       vl-units`` ran every generator case (27) and every solver case at
+       every size (25 passed, and ``low_load`` at ``N_ELEM`` 32 is the known
+       failure). The largest bench first failed to build, because the
+       kernel ended Verilator at 5.2 GB while it waited for its own C++
+       compile on a machine shared with other runs. The benches are now
+       compiled by a make of their own after Verilator exits, and a build at
+       ``N_ELEM`` 32 waits for 6 GB of free memory. That bench then took
+       443 s to verilate (5.2 GB) and 2,225 s to compile. Verilator draws
+       other random values than the simulator for the same seed, so its
+       runs are further scenarios and not repeats. Verilator 5.052 cannot
+       build the geometry testbench (an internal error on an ``int`` cast
+       of ``$urandom_range`` inside an expression), which is in no Verilator
+       flow.
 
        Three faults of Verilator 5.052 are known, each with a reduced case.
        The first reads a signal declared inside a generate block from the

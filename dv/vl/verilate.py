@@ -20,14 +20,19 @@ SOURCE_DIRS = ["rtl", "dv/tb", "dv/sva", "dv/macros", "dv/cov", "dv/ho", "dv/trk
 SOURCE_FILES = ["dv/sim.f", "dv/tb.f", "dv/sva.f", "dv/vl/coverage.vlt"]
 SHARED = "all"
 
-# Wait for this much free memory before a build starts
+# Wait for this much free memory before a build starts, more at N_ELEM 32, whose Verilator step
+# alone reached 5.2 GB
 MEMORY_NEEDED_KB = 3 * 1024 * 1024
+MEMORY_NEEDED_LARGE_KB = 6 * 1024 * 1024
 
 # Keep output groups off, so that every generated file compiles on its own. Verilator otherwise
 # joins them into one group per compile job, and at N_ELEM 32 a single group's compile grew past
 # 6 GB. large_files.mk can then compile the largest files without optimization.
+# The C++ is compiled by a make of its own after Verilator ends, because Verilator stays resident
+# through a compile that it starts itself, and at N_ELEM 32 the kernel killed it there, holding
+# 5.2 GB, on the shared machine.
 FLAGS = [
-    "--binary", "--timing", "--assert",
+    "--main", "--exe", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-TICKCOUNT",
@@ -49,6 +54,7 @@ def top_spec(overrides):
     # minutes and 6.8 GB.
     if any(item.startswith("N_ELEM=") and int(item.split("=")[1]) >= 32 for item in overrides):
         spec["options"] = ["-fno-dfg"]
+        spec["memory_kb"] = MEMORY_NEEDED_LARGE_KB
     return spec
 
 
@@ -100,13 +106,24 @@ def memory_available_kb():
 
 
 def command_of(spec, folder, jobs, opt):
-    command = ["verilator"] + FLAGS + ["--top-module", spec["top"], "--Mdir", folder,
-                                       "--build-jobs", str(jobs), "-j", str(jobs),
-                                       "-MAKEFLAGS", f"OPT_FAST={opt} OPT_SLOW=-O0 OPT_GLOBAL={opt} "
-                                       f"-f {os.path.join(ROOT, 'dv/vl/large_files.mk')}"]
+    command = ["verilator"] + FLAGS + ["--top-module", spec["top"], "--Mdir", folder, "-j", str(jobs)]
     for item in spec["params"]:
         command.append(f"-G{item}")
     return command + spec.get("options", []) + ["dv/vl/coverage.vlt"] + spec["files"]
+
+
+def compile_command(spec, folder, jobs, opt):
+    return ["make", "-C", folder, "-f", f"V{spec['top']}.mk", "-j", str(jobs),
+            f"OPT_FAST={opt}", "OPT_SLOW=-O0", f"OPT_GLOBAL={opt}",
+            "-f", os.path.join(ROOT, "dv/vl/large_files.mk")]
+
+
+def run_step(command, log):
+    """Exit code, wall seconds and resource use of one build step."""
+    start = time.time()
+    process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    _, status, usage = os.wait4(process.pid, 0)
+    return os.waitstatus_to_exitcode(status), time.time() - start, usage
 
 
 def parameter_sets(lists):
@@ -150,31 +167,36 @@ def build_one(number, count, spec, args, newest, lock, failed, folder=None):
         return
 
     # Start only with enough memory left for the C++ compile
-    while memory_available_kb() < MEMORY_NEEDED_KB:
+    while memory_available_kb() < spec.get("memory_kb", MEMORY_NEEDED_KB):
         print(f"verilate: [{number}/{count}] {name} waiting for memory", flush=True)
         time.sleep(30)
 
-    # Verilate and compile, keeping the log beside the build
+    # Verilate, then compile, keeping the log beside the build
     print(f"verilate: [{number}/{count}] {name} building", flush=True)
     os.makedirs(folder, exist_ok=True)
     if os.path.isfile(binary):
         os.remove(binary)
-    start = time.time()
+    jobs = max(1, args.jobs // args.parallel)
+    steps = []
     with open(os.path.join(folder, "build.log"), "w") as log:
-        process = subprocess.Popen(command_of(spec, folder, max(1, args.jobs // args.parallel), args.opt),
-                                   cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-        _, status, usage = os.wait4(process.pid, 0)
-        process.returncode = os.waitstatus_to_exitcode(status)
-    seconds = time.time() - start
-    cpu = usage.ru_utime + usage.ru_stime
-    state = "built" if process.returncode == 0 and os.path.isfile(binary) else "FAILED"
+        steps.append(run_step(command_of(spec, folder, jobs, args.opt), log))
+        if steps[0][0] == 0:
+            log.flush()
+            steps.append(run_step(compile_command(spec, folder, jobs, args.opt), log))
+    seconds = sum(step[1] for step in steps)
+    cpu = sum(step[2].ru_utime + step[2].ru_stime for step in steps)
+    peaks = [step[2].ru_maxrss // 1024 for step in steps]
+    state = "built" if all(step[0] == 0 for step in steps) and os.path.isfile(binary) else "FAILED"
+    split = ", ".join(f"{label} {step[1]:.0f} s, {peak} MB"
+                      for label, step, peak in zip(("verilate", "compile"), steps, peaks))
     with lock:
         if state == "FAILED":
             failed.append(name)
-        print(f"verilate: [{number}/{count}] {name} {state} in {seconds:.0f} s, "
-              f"{cpu:.0f} s of CPU, {usage.ru_maxrss / 1024:.0f} MB at most", flush=True)
+        print(f"verilate: [{number}/{count}] {name} {state} in {seconds:.0f} s ({split}), "
+              f"{cpu:.0f} s of CPU, {max(peaks)} MB at most", flush=True)
         with open(os.path.join(args.build, "build_times.txt"), "a") as times:
-            times.write(f"{name} {state} {seconds:.0f} {cpu:.0f} {usage.ru_maxrss // 1024}\n")
+            times.write(f"{name} {state} {seconds:.0f} {cpu:.0f} {max(peaks)} "
+                        f"{' '.join(f'{step[1]:.0f} {peak}' for step, peak in zip(steps, peaks))}\n")
 
 
 def main():
