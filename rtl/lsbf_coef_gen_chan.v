@@ -283,8 +283,8 @@ module lsbf_coef_gen_chan #(
 
   // Measure the channel phase and the gain toward the direction
   // Normalized sums fit the CORDIC width, so the upper bits only copy the sign.
-  // The selected sum is registered before the CORDIC, so its fold starts from a
-  // register and not from the pass select.
+  // The selected sum is registered before the CORDIC, so that the CORDIC's fold
+  // starts from a register and not from the pass select.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ACC_W-1:0] vec_pick_re = vec_second ? $signed(
       qa_wide_re_reg
@@ -305,9 +305,9 @@ module lsbf_coef_gen_chan #(
     vec_in_im_reg <= vec_pick_im[VEC_W-1:0];
   end
 
-  wire [VEC_W-1:0] vec_x_out;
+  wire [  VEC_W-1:0] vec_x_out;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [VEC_W-1:0] vec_y_out;
+  wire [  VEC_W-1:0] vec_y_out;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ANGLE_W-1:0] vec_angle_out;
 

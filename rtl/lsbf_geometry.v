@@ -635,8 +635,8 @@ module lsbf_geometry #(
       win_err_reg   <= 1'b0;
       win_rdata_reg <= {DATA_W{1'b0}};
     end else begin
-      win_ack_reg   <= win_state_reg == WIN_ACK || win_state_reg == WIN_ERR || win_write_en;
-      win_err_reg   <= win_state_reg == WIN_ERR;
+      win_ack_reg <= win_state_reg == WIN_ACK || win_state_reg == WIN_ERR || win_write_en;
+      win_err_reg <= win_state_reg == WIN_ERR;
       win_rdata_reg <= win_state_reg == WIN_ACK ? entry_view[win_word_reg*DATA_W+:DATA_W] : {DATA_W{1'b0}};
     end
   end

@@ -79,7 +79,7 @@ module lsbf_train_manual #(
   end
 
   // Add the offset in carry-selected quarters
-  // Each 16-bit piece and the high half are summed with and without a carry
+  // The second quarter and the high half are summed with and without a carry
   // in, and the carries only select, so the 64-bit start costs a 16-bit add
   // and two multiplexers from registers.
   localparam QUARTER = TS_W / 4;
@@ -120,9 +120,9 @@ module lsbf_train_manual #(
       slot_reg  <= {SLOT_W{1'b0}};
     end else if (load) begin
       valid_reg <= 1'b1;
-      beam_reg <= pick_beam;
+      beam_reg  <= pick_beam;
       start_reg <= {start_high, start_mid, start_q0[QUARTER-1:0]};
-      slot_reg <= train_slot[pick_beam*SLOT_W+:SLOT_W];
+      slot_reg  <= train_slot[pick_beam*SLOT_W+:SLOT_W];
     end else if (treq_ready) begin
       valid_reg <= 1'b0;
     end
