@@ -1,7 +1,7 @@
 # Tool commands behind the project's make targets
 
 # Simulator: compile and run a testbench in one step
-SIM_RUN ?= poppy sim
+SIM_RUN ?= poppy sim --stop-after-errors 100
 # Compile only, to find out whether a changed copy of the RTL builds
 SIM_BUILD ?= poppy sim --lint-only
 # Random start state of the design's registers, SEED substituted by the runner
