@@ -13,6 +13,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
@@ -218,6 +219,26 @@ def apply_copy(row, build):
     return file_list
 
 
+# Note a simulation or check that a signal ended, in the thread of its case
+signalled = threading.local()
+
+
+def watch_steps(step):
+    def run(command, log_path, limit, **options):
+        code = step(command, log_path, limit, **options)
+        if isinstance(code, int) and code < 0:
+            signalled.code = code
+        return code
+
+    return run
+
+
+# A case whose simulator was killed from outside (out of memory, a terminate) has failed without
+# the fault showing, so it must not count as a kill
+run_tests.run_step = watch_steps(run_tests.run_step)
+units.run_step = watch_steps(units.run_step)
+
+
 def top_cases(args, folder, file_list):
     options = argparse.Namespace(sim=args.sim, rinit=args.rinit, rtl=file_list, tb="dv/tb.f", verilated=None,
                                  lists=os.path.join(ROOT, "dv/tests/*.list"),
@@ -277,9 +298,13 @@ def run_row(row, args):
     chosen, what = tries(row, args, folder, file_list)
     timeouts = []
     for case in chosen:
+        signalled.code = None
         result = case.run()
         if result.get("passed") is True:
             continue
+        if signalled.code is not None:
+            detail = f"{case.selector} ended by signal {-signalled.code}, no verdict"
+            return {"outcome": "not run", "test": row["test"], "passed": False, "detail": detail}
         if not builds(args, case, folder):
             return {"outcome": "build error", "test": "-", "passed": False,
                     "detail": f"build error, see {folder}/build_{case.bench}.log"}
@@ -295,10 +320,21 @@ def run_row(row, args):
     return {"outcome": outcome, "test": "-", "passed": False, "detail": outcome}
 
 
+def drop_large_logs(folder, limit=20 << 20):
+    """Remove the large sample logs of a row whose verdict stands, so the table's run fits the disk."""
+    for base, _, names in os.walk(folder):
+        for name in names:
+            path = os.path.join(base, name)
+            if os.path.getsize(path) > limit:
+                os.remove(path)
+
+
 def mutant_case(row, args):
     """Case that applies a row and tries its recorded test, or the search list."""
     def run_case():
         result = run_row(row, args)
+        if result["passed"]:
+            drop_large_logs(os.path.join(args.build, row["id"]))
         result["notes"] = [f"{row['file']}:{row['line']} {result['outcome']} {result['test']}"]
         return result
 
