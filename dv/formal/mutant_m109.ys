@@ -37,8 +37,11 @@ design -copy-from gate -as gate gate
 
 # Pair the registers by name and prove every pair from the two cycles before it
 # equiv_induct is left out, because it takes every pair as equal in the first cycles without proving it.
+# Cells that both copies compute from the same inputs are merged first, so that only the changed
+# logic needs a SAT call.
 equiv_make gold gate equiv
 hierarchy -top equiv
 equiv_struct
+opt_merge
 equiv_simple -seq 2
 equiv_status -assert

@@ -3,6 +3,8 @@
 
 # Pair the registers by name and prove every pair from the two cycles before it
 # equiv_induct is left out, because it takes every pair as equal in the first cycles without proving it.
+# Cells that both copies compute from the same inputs are merged first, so that only the changed
+# logic needs a SAT call.
 # Each parameter set is a design of its own, and equiv_status stops the script at the first that does not close.
 
 # Prove the parts of the combiner and the transmit rotator
@@ -21,6 +23,7 @@ design -copy-from gate -as gate gate
 equiv_make gold gate equiv
 hierarchy -top equiv
 equiv_struct
+opt_merge
 equiv_simple -seq 2
 equiv_status -assert
 design -reset
@@ -41,6 +44,7 @@ design -copy-from gate -as gate gate
 equiv_make gold gate equiv
 hierarchy -top equiv
 equiv_struct
+opt_merge
 equiv_simple -seq 2
 equiv_status -assert
 design -reset
@@ -61,6 +65,7 @@ design -copy-from gate -as gate gate
 equiv_make gold gate equiv
 hierarchy -top equiv
 equiv_struct
+opt_merge
 equiv_simple -seq 2
 equiv_status -assert
 design -reset
@@ -81,5 +86,6 @@ design -copy-from gate -as gate gate
 equiv_make gold gate equiv
 hierarchy -top equiv
 equiv_struct
+opt_merge
 equiv_simple -seq 2
 equiv_status -assert
