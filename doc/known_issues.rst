@@ -491,10 +491,8 @@ Weaknesses
        Recoding the coefficients into registered Booth digits grew
        the spreader from 801,102 to 998,597 cells and the combiner from
        501,410 to 690,767 (``make synth-unit``). The digit registers are
-       kept per product, and two of their bits are constant zero (the upper
-       half's top digit never selects twice the sample, and the lower
-       half's top digit is never negative), so 1,536 kept flip-flops in the
-       combiner and 1,696 in the spreader hold a constant.
+       kept per product. They hold only the digit bits that vary, and the
+       two constant bits of each product are restored as wires.
    * - RAM-sized array in registers
      - The solves keep their vector store ``vec_reg`` (8,448 bits in the
        default build) in registers, outside the RAM wrappers, although it
