@@ -513,29 +513,34 @@ Weaknesses
        netlist. The solver never reads there, which only the RAM checker
        guards.
    * - Deliberate faults waived
-     - No row of the fault table is waived. ``m23`` (a padded operand of the
-       adder tree) is caught by ``tx_sweep`` at one tap, where the transmit
-       element's tree has a padded operand, and the line of ``m59`` is gone.
+     - Two rows of the fault table are waived. ``m116`` (the latency that
+       the solver's beam sequencer waits before it reads the triangle)
+       shortens a beam's solve by 4 cycles, and the 27 cases of the solver
+       testbench pass on the faulty copy. The interface specification gives
+       the solver's time as a bound, not as an exact cycle count, so no
+       check from it can catch the fault, and the copies differ in timing,
+       so no proof exists. ``m134`` (a sign extension in the handover
+       decision) gives a replication count of -32, which the simulator and
+       Verilator refuse at elaboration, so no test can run the copy. Yosys
+       reads the count as zero and drops the sign extension of a negative
+       advance, so the copies are not equivalent either.
    * - Deliberate faults that survive
-     - The faults drawn in the files of the unit boundary rework and of the
-       timing fixes (``m71`` to ``m136``, two a file, drawn again by the
-       script from the same seed as the earlier draw of those files, which
-       had been left out of the table) were searched against the unit
-       benches and the 40 quick top-level tests. Eight rows have neither a
-       catching test nor a proof. ``m112`` (the zero padding of the
-       navigation window's start index), ``m124`` (the padding of the
-       tracker's acquisition threshold), ``m129`` and ``m130`` (the
-       generator's square root and reciprocal of a constant) passed every
-       case of their unit bench and every quick test, and no proof was
-       written for them. ``m116`` (the latency that the
-       solver's beam sequencer waits before it reads the triangle) only
-       shortens a beam's solve by 4 cycles, and no check fixes the solver's
-       cycle count. For ``m120`` (the time base's load count), ``m132``
-       (the geometry's rate normalization reset) and ``m134`` (a sign
-       extension in the handover decision) the search was stopped before
-       its end, after 37, 26 and none of the quick tests. The recheck of the
-       table prints each of them and passes them only because this entry
-       names them.
+     - Two rows have neither a catching test nor a proof. ``m130`` (the
+       rounding constant of the generator's gain inverse) moves the point
+       at which the receive shift steps by a relative 2^-15.3, and only in
+       runs on the solver's weights, well inside the relative 2^-8 that the
+       specification allows the receive gain. ``m132`` (the geometry's rate
+       normalization for a zero divisor) changes the reciprocal only while
+       ``SAMPLE_RATE`` is 0, for which the specification leaves the
+       predictions undefined. The 27 generator and 12 geometry testbench
+       cases pass on the faulty copies. The recheck prints both rows and
+       passes them only because this entry names them. Four more rows of
+       the same draw (``m112``, ``m120``, ``m124`` and ``m129``) are proved
+       equivalent by pairing registers. ``m112`` is proved at 16 masts,
+       ``m124`` at one beam and ``m129`` at four elements, and the other
+       sizes rest on the fault's form (a widened zero padding or a
+       comparison that the constant's square root never meets with
+       equality).
    * - ``NCO_PHASE`` reads
      - The interface specification samples the phase at the read without
        naming the cycle, so the reference model leaves ``NCO_PHASE`` reads
