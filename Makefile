@@ -42,14 +42,15 @@ units:
 	$(PYTHON) dv/units.py --jobs $(JOBS) --build $(BUILD)/units --sim "$(SIM_RUN)" \
 	  --rinit "$(call rinit_of,{module})"
 
-# Output SINR against a float64 MVDR: a fixed subset in CI, all 200 scenarios outside it
+# Output SINR of the top level against a float64 MVDR of the signal-free snapshot rows: a fixed
+# subset in CI, all 200 scenarios outside it
 SINR_COUNT ?= 24
 
 sinr:
-	$(PYTHON) dv/solver/scenarios.py --sim "$(SIM_RUN)" --build $(BUILD)/sinr --count $(SINR_COUNT) --jobs $(JOBS)
+	$(PYTHON) dv/sinr/run_sinr.py --sim "$(SIM_RUN)" --build $(BUILD)/sinr --count $(SINR_COUNT) --jobs $(JOBS)
 
 sinr-full:
-	$(PYTHON) dv/solver/scenarios.py --sim "$(SIM_RUN)" --build $(BUILD)/sinr-full
+	$(PYTHON) dv/sinr/run_sinr.py --sim "$(SIM_RUN)" --build $(BUILD)/sinr-full --jobs $(JOBS)
 
 # The model's tests, the unit benches, the SINR subset and the top-level tests share one pool
 test:

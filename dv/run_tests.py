@@ -160,8 +160,8 @@ def main():
         units.finish_arguments(unit_args)
         extra += units.cases(unit_args)
     if args.sinr:
-        sys.path.insert(0, os.path.join(ROOT, "dv", "solver"))
-        import scenarios
+        sys.path.insert(0, os.path.join(ROOT, "dv", "sinr"))
+        import run_sinr as scenarios
         sinr_args = argparse.Namespace(sim=args.sim, filelist=None, count=args.sinr,
                                        build=os.path.join(os.path.dirname(args.build), "sinr"))
         plan = scenarios.prepare(sinr_args)
