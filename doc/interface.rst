@@ -402,6 +402,18 @@ with ``T = now + D_MIN`` is applied on sample ``T``, one with
 one also records its timestamp in ``LATE_TS`` and its kind, beam and source
 in ``LATE_CMD``. That is the only lateness check.
 
+An immediate bank swap is kept out of the measurement intervals of its beams
+(see Training correlator, Commands inside a window). When ``now + D_MIN`` of
+its judgement cycle ``J`` lies in the interval ``I0`` to ``I1`` of a beam of
+its mask, and that interval is known in ``J``, the swap gets
+``T = I1 + 1``, the first tag after the interval, instead of
+``now + D_MIN``. When several beams of the mask have such an interval, the
+swap gets the largest of their ``I1 + 1``. It is then judged, queued and
+reported with that timestamp (``LAST_INS_T``), and it is never late. Every
+other command keeps its timestamp, whether or not it lies in an interval:
+an immediate NCO load or beam-map change gets ``now + D_MIN``, and a command
+with a timestamp applies on that sample.
+
 In the cycle where ``now = T - A`` every entry with timestamp ``T`` leaves
 the queue and is applied at once. Entries for one target combine in queue
 order: the last NCO load of a beam and the last map win, and swap masks are
@@ -1156,12 +1168,14 @@ Cycles given as a value of ``now`` assume no timestamp load in between.
        port enabled in ``TX_EN`` is low
    * - 8
      - ``TRAIN_SKIP``
-     - a training window was skipped or dropped
-     - correlator: the cycle in which it takes a request that it skips, or
+     - a training window was skipped, dropped or discarded
+     - correlator: the cycle in which it takes a request that it skips,
        the first cycle in which a dropped window is no longer open (the
        second cycle after its request was taken when ``T0`` was already
-       too close). Scheduler: the cycle in which it skips or drops a
-       window
+       too close), or the apply cycle ``T - A`` of a swap or NCO load of
+       timestamp ``T`` that discards a window (Training correlator,
+       Commands inside a window). Scheduler: the cycle in which it skips or
+       drops a window
    * - 9
      - ``SLOT_CONFLICT``
      - two served masts share a training slot
@@ -1658,7 +1672,8 @@ Two skips in one cycle give one event.
 has been used: after the window's ``res_valid``, it clears when a swap of
 the beam is applied or when the beam's shadow goes from ready to free
 (``SHADOW_CTRL.DISCARD``, a discard by the scheduler). It also clears when
-the window is dropped and on ``RESET.CTL``.
+the window is dropped, when it is discarded before its ``res_valid`` (see
+Commands inside a window) and on ``RESET.CTL``.
 
 Tags and samples
 ^^^^^^^^^^^^^^^^
@@ -1692,6 +1707,95 @@ A window uses these tags:
      - ``x_e`` at ``T0 + n D - j`` for ``n < 64`` and ``j < N_TAP``
    * - reference phase
      - the NCO phase of tag ``T0 + p`` (``p`` the first sequence's peak)
+
+Commands inside a window
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The measurement interval of a window of beam ``b`` runs from tag
+``I0 = T0`` to tag ``I1 = T0 + SP + L + 14``, the first and the last tag of
+its beam correlation. A bank swap whose mask includes ``b``, or an NCO load
+of beam ``b``, with a timestamp ``T`` in ``I0 <= T <= I1`` changes the beam
+during the measurement. A beam-map change never counts, because it does not
+change the physical beam.
+
+An interval is known to the sequencer and the tracker from cycle ``c + 6``,
+where ``c`` is the cycle in which the correlator took the window, until the
+window closes. A window that is dropped is never known. No interval is known
+in the load cycle of a timestamp load, and the interval of a window taken
+before that load cycle is not known again, although the lane still counts
+the window's samples to its end. A window taken in the load cycle or later
+is known as usual.
+
+Immediate swaps and the tracker's loads stay out of every known interval.
+The sequencer gives an immediate swap the first tag after the interval (see
+Timed commands), and the tracker computes and posts its load for that tag
+(see Doppler tracker, NCO loads). A command with a timestamp, from software
+or timed on a frame boundary by the scheduler, is never moved. It applies
+on its sample, and the lane discards the window instead.
+
+A window is discarded when a swap or an NCO load of its beam with timestamp
+``T`` applies (in cycle ``T - A``) and ``T`` lies in the window's interval
+as known in cycle ``T - A - 1``, in which the sequencer finds the entry due.
+The discard takes place in the apply cycle ``T - A``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Outcome of the discard
+   * - ``INT_STAT.TRAIN_SKIP``
+     - set with event cycle ``T - A``, so it reads 1 from ``T - A + 2``
+   * - ``res_valid``, ``meas_valid``
+     - neither is reported for the window from cycle ``T - A + 1`` on. One
+       that was reported by ``T - A`` stands
+   * - ``BUSY``
+     - clears in cycle ``T - A + 1`` when the window's ``res_valid`` was not
+       reported by ``T - A``. Otherwise it clears by its usual rule, once the
+       solver's result for the window has been used
+   * - results
+     - the lane still runs the window to its end, so the result registers,
+       the snapshot rows and the tracked lag change in their usual cycles
+       and the window closes as usual. No result keeps its old value, and
+       the values are those of the changed beam
+   * - later commands
+     - a window is discarded once, and further commands inside its
+       interval add no event
+
+A command that applies before its window's interval is known is not seen,
+and the window is measured with the change. A command judged before the
+interval is known is not moved. Neither can happen for a window taken at
+least 26 cycles before its ``T0``. The scheduler takes every window at least
+31 cycles ahead (see Handover scheduler, Training windows). In manual mode
+keep ``TRAIN_OFFSET`` at ``28 + N_BEAM`` or more.
+
+The interval must lie inside its frame, after the frame's boundary ``B`` and
+before the next one, so that a command timed on a boundary (the handover's
+beam map and swaps) never meets it:
+
+.. code-block:: text
+
+   1 <= T0 - B   and   T0 - B + SP + L + 14 <= FRAME_LEN - 1
+
+``T0 - B`` is ``TRAIN_OFFSET`` in manual mode and
+``TRAIN_OFFSET + ((geo_delay + 128) >> 8) - 8`` in automatic mode, so in
+automatic mode the rule must hold over the whole range of ``geo_delay``
+that the predictor gives during a mast pass. The 15 tags beyond ``L`` are
+the 16-lag search. The tracker checks each load against the intervals known
+3 cycles after its event, so its loads stay out of a window's interval when
+the window is taken at least ``max(LOAD_OFFSET, 256) + 3`` cycles before
+its ``T0``. The scheduler and the manual timer take every window
+within 64 cycles after ``B``, so the tracker's loads stay out of every
+interval when also
+
+.. code-block:: text
+
+   T0 - B >= max(LOAD_OFFSET, 256) + 67
+
+When the registers break these rules, the block still follows the rules
+above. A swap or a load that lands inside an interval, for example the
+handover's swap on a boundary inside the interval, or a tracker load
+planned before the window was known, applies on time and the window is
+discarded.
 
 Beam correlation and peak
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1844,7 +1948,10 @@ last part of the first sequence: the peak, ``DETECT``, the tracked lag,
 
 Each event of one kind is reported in its own cycle. When several lanes
 finish in the same cycle the lowest beam goes first and the others follow
-one cycle apart. The last element sample of the channel vector (tag
+one cycle apart. A discarded window reports neither event from the cycle
+after its discard on, and a report of another lane that waits behind it
+goes out as if the discarded one had not been there (see Commands inside a
+window). The last element sample of the channel vector (tag
 ``T0 + lag + L - 1``) reaches the correlator when ``now`` is
 ``T0 + lag + L + 6``, and the last beam sample (tag ``T0 + L + 14``) when
 ``now`` is ``T0 + L + 40``. The work after them takes ``2 N_ELEM + 17`` and
@@ -1887,7 +1994,7 @@ Interrupt events
    * - ``INT_STAT`` bit
      - Set by the correlator when
    * - 8 ``TRAIN_SKIP``
-     - a window is skipped or dropped
+     - a window is skipped, dropped or discarded
    * - 9 ``SLOT_CONFLICT``
      - a window is refused because its slot is held by another lane
 
@@ -3074,6 +3181,13 @@ first, in the cycles after the boundary. A request that would be made when
 ``T0 < now + 32`` is dropped as a skipped window instead. A request still
 waiting at the next boundary is dropped and counted as skipped.
 
+A request is presented in the cycle after its ``now + 32`` check and the
+correlator takes it in that cycle, so every window is taken at least 31
+cycles before its ``T0``, and within 64 cycles after ``B``. Its measurement
+interval is then known before any immediate swap that could land in it is
+judged (see Training correlator, Commands inside a window, which also gives
+the rule that keeps the interval inside the frame).
+
 Swaps
 ~~~~~
 
@@ -3081,7 +3195,11 @@ When a beam's shadow becomes ready, the scheduler queues one swap for that
 beam through the sequencer. The swap is an immediate command
 (``T = now + D_MIN``), so new weights take effect as soon as the sequencer
 allows, whether they come from a training, from a re-steer or from you
-through ``SHADOW_CTRL``.
+through ``SHADOW_CTRL``. When ``now + D_MIN`` falls inside the beam's
+measurement interval, the sequencer gives the swap the first tag after the
+interval instead (see Timed commands). A training's own swap therefore
+lands after the frame's second sequence, and a re-steer's swap waits until
+the beam's window has been measured.
 
 One case is timed instead, so that a handover and new weights switch
 together. While a handover is queued for boundary ``B`` (``HO_STATUS``
@@ -3090,7 +3208,10 @@ when ``B >= now + 32`` in the cycle the scheduler forms the request. The
 map and the swap then switch on the same sample. A handover is decided at
 most 2,048 samples before its boundary, so such a swap waits at most that
 long. A shadow that you mark ready while a handover is queued is therefore
-swapped on the handover's sample.
+swapped on the handover's sample. Such a swap is never moved. It stays out of
+every measurement interval while the interval lies inside its frame, and
+when the registers break that rule the swap applies on ``B`` and the
+window is discarded.
 
 A swap that the sequencer refuses is followed by a discard of the ready
 shadow, so the generator can write the next result. A timestamp load
@@ -3502,6 +3623,13 @@ measurements, at every timestamp that is a multiple of 2^18 (655 us at
    T = c + max(LOAD_OFFSET, 256)
 
 where ``c`` is the cycle of ``meas_valid`` or of the multiple of 2^18.
+When this ``T`` lies in the measurement interval ``I0`` to ``I1`` of a window
+of the beam that is known in cycle ``c + 3`` (see Training correlator,
+Commands inside a window), the load is computed for ``T = I1 + 1`` instead,
+the first tag after the interval, and every formula below uses that ``T``.
+The rule is the same for a measurement's load and a prediction-only load. A
+load planned before the window is known is not moved, and when it lands
+inside the interval the window is discarded.
 When a load is already waiting for a beam, a multiple of 2^18 adds nothing
 and a measurement replaces it (with its own ``T``). The tracker computes the
 load within 64 cycles of ``c`` with the prediction in force at that moment,

@@ -35,6 +35,9 @@ module lsbf_correlator #(
     input  wire [     `LSBF_CPLX_W*N_ELEM-1:0] x_data,
     input  wire [              `LSBF_TS_W-1:0] x_ts,
     input  wire                                load_pending,
+    input  wire                                load_soon,
+    input  wire                                load_done,
+    input  wire [                  N_BEAM-1:0] apply_hit,
     // The beam tap's tag is only compared by the bound checker
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [              `LSBF_TS_W-1:0] r_ts,
@@ -97,6 +100,10 @@ module lsbf_correlator #(
     output wire [      `LSBF_LAG_W*N_BEAM-1:0] track_lag,
     output wire [                  N_BEAM-1:0] peak_detect,
     output wire [                  N_BEAM-1:0] train_busy,
+    output wire [                  N_BEAM-1:0] iv_known,
+    output wire [       `LSBF_TS_W*N_BEAM-1:0] iv_before,
+    output wire [       `LSBF_TS_W*N_BEAM-1:0] iv_last,
+    output wire [       `LSBF_TS_W*N_BEAM-1:0] iv_after,
     output wire                                ev_train_skip,
     output wire                                ev_slot_conflict
 );
@@ -206,6 +213,20 @@ module lsbf_correlator #(
     end
   end
 
+  // Discard a window that a swap or an NCO load changed inside its interval
+  // The sequencer flags each such apply. A discarded lane still runs to its
+  // end, and only its reports are held back here.
+  reg  [N_BEAM-1:0] discarded_reg;
+  wire [N_BEAM-1:0] discard_now = apply_hit & lane_open & ~discarded_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || ctl_rst) begin
+      discarded_reg <= {N_BEAM{1'b0}};
+    end else begin
+      discarded_reg <= (discarded_reg | discard_now) & ~lane_start;
+    end
+  end
+
   // Keep each beam busy until its result is used
   reg [SHADOW_W*N_BEAM-1:0] shadow_last_reg;
   reg res_valid_reg;
@@ -230,6 +251,9 @@ module lsbf_correlator #(
           resolved_reg[i] <= 1'b0;
         end else if (lane_dropped[i]) begin
           busy_reg[i] <= 1'b0;
+        end else if (discard_now[i] && !resolved_reg[i] &&
+                     !(res_valid_reg && {30'd0, res_beam_reg} == i)) begin
+          busy_reg[i] <= 1'b0;
         end else if (resolved_reg[i] && (apply_swap[i] ||
             (shadow_last_reg[i*SHADOW_W+:SHADOW_W] == `LSBF_SHADOW_READY &&
              shadow_state[i*SHADOW_W+:SHADOW_W] == `LSBF_SHADOW_FREE))) begin
@@ -253,13 +277,138 @@ module lsbf_correlator #(
       skip_reg     <= 1'b0;
       conflict_reg <= 1'b0;
     end else begin
-      skip_reg     <= judge_skip || |lane_skip;
+      skip_reg     <= judge_skip || |lane_skip || |discard_now;
       conflict_reg <= judge_conflict;
     end
   end
 
   assign ev_train_skip    = skip_reg;
   assign ev_slot_conflict = conflict_reg;
+
+  // Work out each window's measurement interval from its take
+  // The interval runs from T0 to T0 + SP + L + N_LAG - 2, the last tag of the
+  // second sequence's beam correlation. The spacing, the span and the 64-bit
+  // sums take a stage each, the sums in halves.
+  localparam TS_W = `LSBF_TS_W;
+  localparam HALF = TS_W / 2;
+  localparam SPAN_W = `LSBF_SPACING_W + 2;
+  localparam [SPAN_W-1:0] LAST_ADD = `LSBF_N_LAG - 2;
+  localparam [SPAN_W-1:0] AFTER_ADD = `LSBF_N_LAG - 1;
+  localparam [`LSBF_SPACING_W-1:0] SPACING_MARGIN = 64;
+
+  reg [LEN_W-1:0] take_len;
+  reg [3:0] iv_valid_reg;
+  reg [N_BEAM-1:0] iv_beam1_reg;
+  reg [N_BEAM-1:0] iv_beam2_reg;
+  reg [N_BEAM-1:0] iv_beam3_reg;
+  reg [N_BEAM-1:0] iv_beam4_reg;
+  reg [TS_W-1:0] iv_t0_1_reg;
+  reg [TS_W-1:0] iv_t0_2_reg;
+  reg [TS_W-1:0] iv_t0_3_reg;
+  reg [LEN_W-1:0] iv_len1_reg;
+  reg [LEN_W-1:0] iv_len2_reg;
+  reg [`LSBF_SPACING_W-1:0] iv_spacing1_reg;
+  reg [`LSBF_SPACING_W-1:0] iv_spacing2_reg;
+  reg [SPAN_W-1:0] iv_span_last_reg;
+  reg [SPAN_W-1:0] iv_span_after_reg;
+  reg [HALF:0] iv_last_low_reg;
+  reg [HALF:0] iv_after_low_reg;
+  reg [HALF:0] iv_before_low_reg;
+  reg [HALF-1:0] iv_t0_high_reg;
+  reg [SPAN_W-HALF-1:0] iv_last_high_add_reg;
+  reg [SPAN_W-HALF-1:0] iv_after_high_add_reg;
+  reg [N_BEAM-1:0] iv_known_reg;
+  reg [TS_W*N_BEAM-1:0] iv_before_reg;
+  reg [TS_W*N_BEAM-1:0] iv_last_reg;
+  reg [TS_W*N_BEAM-1:0] iv_after_reg;
+
+  always @(*) begin
+    take_len = {LEN_W{1'b0}};
+    for (i = 0; i < N_BEAM; i = i + 1) begin
+      take_len = take_len | ({LEN_W{lane_start[i]}} & cfg_train_len[i*LEN_W+:LEN_W]);
+    end
+  end
+
+  wire [`LSBF_SPACING_W-1:0] iv_floor = {{(`LSBF_SPACING_W - LEN_W) {1'b0}}, iv_len1_reg} +
+      SPACING_MARGIN;
+  wire [SPAN_W-1:0] iv_span_base = {2'b00, iv_spacing2_reg} +
+      {{(SPAN_W - LEN_W) {1'b0}}, iv_len2_reg};
+  wire [HALF-1:0] iv_last_high = iv_t0_high_reg +
+      {{(TS_W - SPAN_W) {1'b0}}, iv_last_high_add_reg} +
+      {{(HALF - 1) {1'b0}}, iv_last_low_reg[HALF]};
+  wire [HALF-1:0] iv_after_high = iv_t0_high_reg +
+      {{(TS_W - SPAN_W) {1'b0}}, iv_after_high_add_reg} +
+      {{(HALF - 1) {1'b0}}, iv_after_low_reg[HALF]};
+  wire [HALF-1:0] iv_before_high = iv_t0_high_reg - {{(HALF - 1) {1'b0}}, iv_before_low_reg[HALF]};
+
+  // Forget every interval in flight or known when a timestamp load lands
+  // Its tags have moved, and only a window taken in the load cycle or later
+  // is placed again.
+  always @(posedge clk) begin
+    if (!rst_n || ctl_rst) begin
+      iv_valid_reg <= 4'b0000;
+    end else begin
+      iv_valid_reg <= {iv_valid_reg[2:0] & {3{!load_done}}, |lane_start};
+    end
+  end
+
+  always @(posedge clk) begin
+    iv_beam1_reg          <= lane_start;
+    iv_t0_1_reg           <= treq_start;
+    iv_len1_reg           <= take_len;
+    iv_spacing1_reg       <= cfg_train_spacing;
+
+    iv_beam2_reg          <= iv_beam1_reg;
+    iv_t0_2_reg           <= iv_t0_1_reg;
+    iv_len2_reg           <= iv_len1_reg;
+    iv_spacing2_reg       <= iv_spacing1_reg < iv_floor ? iv_floor : iv_spacing1_reg;
+
+    iv_beam3_reg          <= iv_beam2_reg;
+    iv_t0_3_reg           <= iv_t0_2_reg;
+    iv_span_last_reg      <= iv_span_base + LAST_ADD;
+    iv_span_after_reg     <= iv_span_base + AFTER_ADD;
+
+    iv_beam4_reg          <= iv_beam3_reg;
+    iv_last_low_reg       <= {1'b0, iv_t0_3_reg[HALF-1:0]} + {1'b0, iv_span_last_reg[HALF-1:0]};
+    iv_after_low_reg      <= {1'b0, iv_t0_3_reg[HALF-1:0]} + {1'b0, iv_span_after_reg[HALF-1:0]};
+    iv_before_low_reg     <= {1'b0, iv_t0_3_reg[HALF-1:0]} - 1'b1;
+    iv_t0_high_reg        <= iv_t0_3_reg[TS_W-1:HALF];
+    iv_last_high_add_reg  <= iv_span_last_reg[SPAN_W-1:HALF];
+    iv_after_high_add_reg <= iv_span_after_reg[SPAN_W-1:HALF];
+  end
+
+  wire iv_write = iv_valid_reg[3] && !load_done;
+
+  always @(posedge clk) begin
+    if (!rst_n || ctl_rst) begin
+      iv_known_reg <= {N_BEAM{1'b0}};
+    end else if (load_soon) begin
+      iv_known_reg <= {N_BEAM{1'b0}};
+    end else begin
+      for (i = 0; i < N_BEAM; i = i + 1) begin
+        if (iv_write && iv_beam4_reg[i]) begin
+          iv_known_reg[i] <= lane_open[i];
+        end else begin
+          iv_known_reg[i] <= iv_known_reg[i] && lane_open[i];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < N_BEAM; i = i + 1) begin
+      if (iv_write && iv_beam4_reg[i]) begin
+        iv_before_reg[i*TS_W+:TS_W] <= {iv_before_high, iv_before_low_reg[HALF-1:0]};
+        iv_last_reg[i*TS_W+:TS_W]   <= {iv_last_high, iv_last_low_reg[HALF-1:0]};
+        iv_after_reg[i*TS_W+:TS_W]  <= {iv_after_high, iv_after_low_reg[HALF-1:0]};
+      end
+    end
+  end
+
+  assign iv_known  = iv_known_reg;
+  assign iv_before = iv_before_reg;
+  assign iv_last   = iv_last_reg;
+  assign iv_after  = iv_after_reg;
 
   // Share one reciprocal among the lanes
   // Lanes ask three cycles after their window opens, and windows open one a
@@ -639,8 +788,9 @@ module lsbf_correlator #(
   reg [1:0] meas_beam_reg;
   reg [N_BEAM-1:0] res_pick;
   reg [N_BEAM-1:0] meas_pick;
-  wire [N_BEAM-1:0] res_all = res_pend_reg | lane_res;
-  wire [N_BEAM-1:0] meas_all = meas_pend_reg | lane_meas;
+  wire [N_BEAM-1:0] held = discarded_reg | discard_now;
+  wire [N_BEAM-1:0] res_all = (res_pend_reg | lane_res) & ~held;
+  wire [N_BEAM-1:0] meas_all = (meas_pend_reg | lane_meas) & ~held;
 
   always @(*) begin
     res_pick  = {N_BEAM{1'b0}};

@@ -31,11 +31,16 @@ module lsbf_sequencer #(
     output wire [           `LSBF_TS_W-1:0] rsp_now,
     output wire [           `LSBF_TS_W-1:0] rsp_ts,
     input  wire [`LSBF_SHADOW_W*N_BEAM-1:0] shadow_state,
+    input  wire [               N_BEAM-1:0] iv_known,
+    input  wire [    `LSBF_TS_W*N_BEAM-1:0] iv_before,
+    input  wire [    `LSBF_TS_W*N_BEAM-1:0] iv_last,
+    input  wire [    `LSBF_TS_W*N_BEAM-1:0] iv_after,
     output wire [               N_BEAM-1:0] swap_queued,
     output wire [               N_BEAM-1:0] swap_cancel,
     output wire                             ctl_free,
     output wire [               N_BEAM-1:0] apply_swap,
     output wire [               N_BEAM-1:0] apply_nco,
+    output wire [               N_BEAM-1:0] apply_hit,
     output wire [  `LSBF_FREQ_W*N_BEAM-1:0] apply_freq,
     output wire [  `LSBF_RATE_W*N_BEAM-1:0] apply_rate,
     output wire                             apply_map,
@@ -240,7 +245,60 @@ module lsbf_sequencer #(
     end
   end
 
-  assign take_ts = take_imm ? now_dmin[TS_W-1:0] : take_ts_given;
+  // Flag the intervals that next cycle's now + D_MIN and apply time fall in
+  // Both step by one a cycle outside a timestamp load, so each compare is made
+  // a cycle early against this cycle's value and kept as a flag. A flag formed
+  // before a load cycle is wrong in it, and no interval is known there.
+  reg [N_BEAM-1:0] inside_reg;
+  reg [N_BEAM-1:0] landing_reg;
+  reg [TS_W*N_BEAM-1:0] after_reg;
+  reg [N_BEAM*N_BEAM-1:0] later_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inside_reg  <= {N_BEAM{1'b0}};
+      landing_reg <= {N_BEAM{1'b0}};
+    end else begin
+      for (i = 0; i < N_BEAM; i = i + 1) begin
+        inside_reg[i] <= iv_known[i] && (now_dmin_reg >= {1'b0, iv_before[i*TS_W+:TS_W]}) &&
+            (now_dmin_reg < {1'b0, iv_last[i*TS_W+:TS_W]});
+        landing_reg[i] <= iv_known[i] && (now_apply_reg >= iv_before[i*TS_W+:TS_W]) &&
+            (now_apply_reg < iv_last[i*TS_W+:TS_W]);
+      end
+    end
+  end
+
+  // Order the ends of the intervals, for a swap of several beams
+  always @(posedge clk) begin
+    after_reg <= iv_after;
+    for (i = 0; i < N_BEAM; i = i + 1) begin
+      for (m = 0; m < N_BEAM; m = m + 1) begin
+        later_reg[i*N_BEAM+m] <= iv_after[i*TS_W+:TS_W] >= iv_after[m*TS_W+:TS_W];
+      end
+    end
+  end
+
+  // Give an immediate swap the first tag after the latest interval it meets
+  wire [N_BEAM-1:0] move_mask = (take_imm && take_op[OP_SWAP] && !load_done) ?
+      (take_mask & inside_reg) : {N_BEAM{1'b0}};
+  reg [N_BEAM-1:0] move_pick;
+  reg [TS_W-1:0] move_ts;
+
+  always @(*) begin
+    move_ts = {TS_W{1'b0}};
+    for (i = 0; i < N_BEAM; i = i + 1) begin
+      move_pick[i] = move_mask[i];
+      for (m = 0; m < N_BEAM; m = m + 1) begin
+        if (m != i && move_mask[m] && !later_reg[i*N_BEAM+m]) begin
+          move_pick[i] = 1'b0;
+        end
+      end
+      move_ts = move_ts | ({TS_W{move_pick[i]}} & after_reg[i*TS_W+:TS_W]);
+    end
+  end
+
+  assign take_ts = !take_imm ? take_ts_given : (move_mask != {N_BEAM{1'b0}}) ? move_ts :
+      now_dmin[TS_W-1:0];
   assign take_stale = |(grant & (req_epoch ^{N_SRC{epoch_judge_reg}}));
   assign take_late = |(grant & late_src);
   assign take_mask = take_arg0[N_BEAM-1:0];
@@ -526,6 +584,7 @@ module lsbf_sequencer #(
   reg [CNT_W-1:0] cancel_num_reg;
   reg [N_BEAM-1:0] apply_swap_reg;
   reg [N_BEAM-1:0] apply_nco_reg;
+  reg [N_BEAM-1:0] apply_hit_reg;
   reg [FREQ_W*N_BEAM-1:0] apply_freq_reg;
   reg [RATE_W*N_BEAM-1:0] apply_rate_reg;
   reg apply_map_reg;
@@ -582,6 +641,9 @@ module lsbf_sequencer #(
     end
   end
 
+  // Flag the swaps and loads that land in their beam's interval
+  wire [N_BEAM-1:0] apply_hit_comb = (apply_swap_comb | apply_nco_comb) & landing_reg;
+
   // Send the applies and the control reset's free from registers
   // Only the apply flags are held while a load will be pending. The values
   // beside them are read with the flags alone.
@@ -589,11 +651,13 @@ module lsbf_sequencer #(
     if (!rst_n) begin
       apply_swap_reg <= {N_BEAM{1'b0}};
       apply_nco_reg  <= {N_BEAM{1'b0}};
+      apply_hit_reg  <= {N_BEAM{1'b0}};
       apply_map_reg  <= 1'b0;
       ctl_free_reg   <= 1'b0;
     end else begin
       apply_swap_reg <= apply_open ? apply_swap_comb : {N_BEAM{1'b0}};
       apply_nco_reg  <= apply_open ? apply_nco_comb : {N_BEAM{1'b0}};
+      apply_hit_reg  <= apply_open ? apply_hit_comb : {N_BEAM{1'b0}};
       apply_map_reg  <= apply_open && apply_map_comb;
       ctl_free_reg   <= ctl_start_reg;
     end
@@ -635,6 +699,7 @@ module lsbf_sequencer #(
 
   assign apply_swap      = apply_swap_reg;
   assign apply_nco       = apply_nco_reg;
+  assign apply_hit       = apply_hit_reg;
   assign apply_freq      = apply_freq_reg;
   assign apply_rate      = apply_rate_reg;
   assign apply_map       = apply_map_reg;

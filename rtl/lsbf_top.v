@@ -74,6 +74,11 @@ module lsbf_top #(
   wire load_done;
   wire load_soon;
   wire [`LSBF_TS_W-1:0] load_delta;
+  wire [N_BEAM-1:0] iv_known;
+  wire [`LSBF_TS_W*N_BEAM-1:0] iv_before;
+  wire [`LSBF_TS_W*N_BEAM-1:0] iv_last;
+  wire [`LSBF_TS_W*N_BEAM-1:0] iv_after;
+  wire [N_BEAM-1:0] apply_hit;
   wire frame_boundary;
   wire [`LSBF_TS_W-1:0] frame_last;
   wire [`LSBF_TS_W-1:0] frame_next;
@@ -750,11 +755,16 @@ module lsbf_top #(
       .rsp_now        (rsp_now),
       .rsp_ts         (rsp_ts),
       .shadow_state   (shadow_state),
+      .iv_known       (iv_known),
+      .iv_before      (iv_before),
+      .iv_last        (iv_last),
+      .iv_after       (iv_after),
       .swap_queued    (swap_queued),
       .swap_cancel    (swap_cancel),
       .ctl_free       (ctl_free),
       .apply_swap     (apply_swap),
       .apply_nco      (apply_nco),
+      .apply_hit      (apply_hit),
       .apply_freq     (apply_freq),
       .apply_rate     (apply_rate),
       .apply_map      (apply_map),
@@ -994,6 +1004,9 @@ module lsbf_top #(
       .clk              (clk),
       .rst_n            (rst_n),
       .load_pending     (load_pending),
+      .load_soon        (load_soon),
+      .load_done        (load_done),
+      .apply_hit        (apply_hit),
       .ctl_rst          (ctl_rst),
       .treq_valid       (treq_valid),
       .treq_ready       (treq_ready),
@@ -1069,6 +1082,10 @@ module lsbf_top #(
       .track_lag        (track_lag),
       .peak_detect      (peak_detect),
       .train_busy       (train_busy),
+      .iv_known         (iv_known),
+      .iv_before        (iv_before),
+      .iv_last          (iv_last),
+      .iv_after         (iv_after),
       .ev_train_skip    (ev_train_skip),
       .ev_slot_conflict (ev_slot_conflict)
   );
@@ -1332,6 +1349,10 @@ module lsbf_top #(
       .phi_meas1      (phi_meas1),
       .resid_freq     (resid_freq),
       .peak_detect    (peak_detect),
+      .iv_known       (iv_known),
+      .iv_before      (iv_before),
+      .iv_last        (iv_last),
+      .iv_after       (iv_after),
       .geo_valid      (geo_valid),
       .geo_doppler    (geo_doppler),
       .geo_rate       (geo_rate),

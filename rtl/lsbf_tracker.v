@@ -29,6 +29,10 @@ module lsbf_tracker #(
     input  wire [     `LSBF_PHI_W*N_BEAM-1:0] phi_meas1,
     input  wire [    `LSBF_FREQ_W*N_BEAM-1:0] resid_freq,
     input  wire [                 N_BEAM-1:0] peak_detect,
+    input  wire [                 N_BEAM-1:0] iv_known,
+    input  wire [      `LSBF_TS_W*N_BEAM-1:0] iv_before,
+    input  wire [      `LSBF_TS_W*N_BEAM-1:0] iv_last,
+    input  wire [      `LSBF_TS_W*N_BEAM-1:0] iv_after,
     input  wire                               geo_valid,
     input  wire [    `LSBF_FREQ_W*N_BEAM-1:0] geo_doppler,
     input  wire [    `LSBF_RATE_W*N_BEAM-1:0] geo_rate,
@@ -263,8 +267,44 @@ module lsbf_tracker #(
     end
   end
 
+  // Check each new load against the measurement intervals
+  // The timestamp and the beams it was noted for are registered, compared with
+  // each beam's interval a cycle later, and a load inside is moved to the first
+  // tag after the interval in the cycle after that. No job starts meanwhile,
+  // and a newer load of the beam drops the check of the older one.
+  reg [N_BEAM-1:0] noted;
+  reg [N_BEAM-1:0] check_reg;
+  reg [TS_W-1:0] check_ts_reg;
+  reg [N_BEAM-1:0] move_reg;
+  reg [TS_W*N_BEAM-1:0] move_ts_reg;
+
+  always @* begin
+    for (b = 0; b < N_BEAM; b = b + 1) begin
+      noted[b] = (meas_q_reg && meas_beam_q_reg == b[BW-1:0]) || (grid_tick && !pend_reg[b]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear) begin
+      check_reg <= {N_BEAM{1'b0}};
+      move_reg  <= {N_BEAM{1'b0}};
+    end else begin
+      check_reg <= noted;
+      for (b = 0; b < N_BEAM; b = b + 1) begin
+        move_reg[b] <= check_reg[b] && !noted[b] && iv_known[b] &&
+            (check_ts_reg > iv_before[b*TS_W+:TS_W]) && (check_ts_reg <= iv_last[b*TS_W+:TS_W]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    check_ts_reg <= event_ts;
+    move_ts_reg  <= iv_after;
+  end
+
   wire job_start = step_reg == ST_IDLE && pick_any && !load_pending && !load_done_reg &&
-      rebase_high_reg == {N_BEAM{1'b0}} && !geo_high_reg;
+      rebase_high_reg == {N_BEAM{1'b0}} && !geo_high_reg && check_reg == {N_BEAM{1'b0}} &&
+      move_reg == {N_BEAM{1'b0}};
 
   always @(posedge clk) begin
     if (clear || load_done_reg) begin
@@ -298,6 +338,8 @@ module lsbf_tracker #(
       end else if (grid_tick && !pend_reg[b]) begin
         pend_ts_reg[b*TS_W+:TS_W] <= event_ts;
         pend_epoch_reg[b] <= event_epoch_reg;
+      end else if (move_reg[b]) begin
+        pend_ts_reg[b*TS_W+:TS_W] <= move_ts_reg[b*TS_W+:TS_W];
       end
     end
   end

@@ -110,6 +110,9 @@ module tb_corr #(
       .N_TAP (N_TAP)
   ) u_dut (
       .clk              (clk),
+      .load_soon        (1'b0),
+      .load_done        (1'b0),
+      .apply_hit        ({N_BEAM{1'b0}}),
       .rst_n            (rst_n),
       .ctl_rst          (ctl_rst),
       .treq_valid       (treq_valid),

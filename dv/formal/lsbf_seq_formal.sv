@@ -115,6 +115,11 @@ module lsbf_seq_formal #(
       .N_BEAM(N_BEAM)
   ) u_sequencer (
       .clk            (clk),
+      .iv_known       ('0),
+      .iv_before      ('0),
+      .iv_last        ('0),
+      .iv_after       ('0),
+      .apply_hit      (),
       .rst_n          (rst_n),
       .ctl_rst        (ctl_rst),
       .ctl_rst_start  (ctl_rst_start),

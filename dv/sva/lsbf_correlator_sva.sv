@@ -40,7 +40,20 @@ module lsbf_correlator_sva #(
     input logic                                 meas_valid,
     input logic [                          1:0] meas_beam,
     input logic                                 ev_train_skip,
-    input logic                                 ev_slot_conflict
+    input logic                                 ev_slot_conflict,
+    input logic [               `LSBF_TS_W-1:0] treq_start,
+    input logic [ `LSBF_TRAIN_LEN_W*N_BEAM-1:0] cfg_train_len,
+    input logic [          `LSBF_SPACING_W-1:0] cfg_train_spacing,
+    input logic [                   N_BEAM-1:0] resolved_reg,
+    input logic                                 res_valid_reg,
+    input logic [                          1:0] res_beam_reg,
+    input logic [                   N_BEAM-1:0] apply_hit,
+    input logic [                   N_BEAM-1:0] discard_now,
+    input logic [                   N_BEAM-1:0] discarded_reg,
+    input logic [                   N_BEAM-1:0] iv_known,
+    input logic [        `LSBF_TS_W*N_BEAM-1:0] iv_before,
+    input logic [        `LSBF_TS_W*N_BEAM-1:0] iv_last,
+    input logic [        `LSBF_TS_W*N_BEAM-1:0] iv_after
 );
 
   localparam int SLOT_W = `LSBF_TRAIN_SLOT_W;
@@ -164,6 +177,68 @@ module lsbf_correlator_sva #(
   assert property (meas_valid |-> meas_beam < N_BEAM)
   else $error("meas_valid for beam %0d", meas_beam);
 
+  // Place each window's interval from T0 to T0 + SP + L + 14, five cycles after its take
+  localparam int TS_W = `LSBF_TS_W;
+  localparam int LEN_W = `LSBF_TRAIN_LEN_W;
+
+  logic [TS_W-1:0] want_first[N_BEAM];
+  logic [TS_W-1:0] want_last [N_BEAM];
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < N_BEAM; b++) begin
+      if (lane_start[b]) begin
+        logic [TS_W-1:0] len;
+        logic [TS_W-1:0] spacing;
+        len = TS_W'(cfg_train_len[b*LEN_W+:LEN_W]);
+        spacing = TS_W'(cfg_train_spacing);
+        if (spacing < len + 64) spacing = len + 64;
+        want_first[b] <= treq_start;
+        want_last[b]  <= treq_start + spacing + len + 14;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < N_BEAM; b++) begin : g_interval
+    a_known_late :
+    assert property ($rose(iv_known[b]) |-> $past(lane_start[b], 5))
+    else $error("interval of beam %0d known without a take five cycles before", b);
+
+    a_known_open :
+    assert property (iv_known[b] |-> $past(lane_open[b]))
+    else $error("interval of beam %0d known after its window closed", b);
+
+    wire placed = iv_before[b*TS_W+:TS_W] == want_first[b] - 1 &&
+        iv_last[b*TS_W+:TS_W] == want_last[b] && iv_after[b*TS_W+:TS_W] == want_last[b] + 1;
+
+    a_interval :
+    assert property ($rose(iv_known[b]) |-> placed)
+    else $error("interval of beam %0d does not run from T0 to T0 + SP + L + 14", b);
+
+    // Discard an open window once, report nothing of it afterwards and count the skip
+    a_discard_once :
+    assert property (discard_now[b] |-> apply_hit[b] && lane_open[b] && !discarded_reg[b]);
+
+    a_discard_res :
+    assert property (res_valid && res_beam == b |-> !$past(discarded_reg[b] || discard_now[b]))
+    else $error("res_valid of beam %0d after its window was discarded", b);
+
+    a_discard_meas :
+    assert property (meas_valid && meas_beam == b |-> !$past(discarded_reg[b] || discard_now[b]))
+    else $error("meas_valid of beam %0d after its window was discarded", b);
+
+    a_discard_busy :
+    assert property (discard_now[b] && !resolved_reg[b] && !(res_valid_reg && res_beam_reg == b) &&
+                     !ctl_rst |=> !busy_reg[b])
+    else $error("beam %0d still busy after a discard before its result", b);
+  end
+
+  a_discard_skip :
+  assert property (discard_now != '0 |=> ev_train_skip)
+  else $error("discard without TRAIN_SKIP");
+
+  c_discard :
+  cover property (discard_now != '0);
+
   c_conflict :
   cover property (ev_slot_conflict);
 
@@ -183,38 +258,51 @@ bind lsbf_correlator lsbf_correlator_sva #(
     .N_BEAM(N_BEAM),
     .N_TAP (N_TAP)
 ) u_correlator_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .ctl_rst         (ctl_rst),
-    .treq_valid      (treq_valid),
-    .treq_ready      (treq_ready),
-    .x_ts            (x_ts),
-    .r_ts            (r_ts),
-    .r_valid         (r_valid),
-    .lane_start      (lane_start),
-    .lane_open       (lane_open),
-    .lane_holds      (lane_holds),
-    .lane_slot_reg   (lane_slot_reg),
-    .busy_reg        (busy_reg),
-    .feed_rd_en      (feed_rd_en),
-    .row_wr_en       (row_wr_en),
-    .snap_rd_en      (snap_rd_en),
-    .solver_rd_reg   (solver_rd_reg),
-    .solver_beam_reg (solver_beam_reg),
-    .trn_granted     (trn_granted),
-    .trn_slot        (trn_slot),
-    .slot_lane_busy  (slot_lane_busy),
-    .trn_win_req     (trn_win_req),
-    .trn_win_ack     (trn_win_ack),
-    .snp_win_req     (snp_win_req),
-    .snp_win_ack     (snp_win_ack),
-    .recip_req       (recip_req),
-    .recip_out_valid (recip_out_valid),
-    .recip_ack       (recip_ack),
-    .res_valid       (res_valid),
-    .res_beam        (res_beam),
-    .meas_valid      (meas_valid),
-    .meas_beam       (meas_beam),
-    .ev_train_skip   (ev_train_skip),
-    .ev_slot_conflict(ev_slot_conflict)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctl_rst          (ctl_rst),
+    .treq_valid       (treq_valid),
+    .treq_ready       (treq_ready),
+    .x_ts             (x_ts),
+    .r_ts             (r_ts),
+    .r_valid          (r_valid),
+    .lane_start       (lane_start),
+    .lane_open        (lane_open),
+    .lane_holds       (lane_holds),
+    .lane_slot_reg    (lane_slot_reg),
+    .busy_reg         (busy_reg),
+    .feed_rd_en       (feed_rd_en),
+    .row_wr_en        (row_wr_en),
+    .snap_rd_en       (snap_rd_en),
+    .solver_rd_reg    (solver_rd_reg),
+    .solver_beam_reg  (solver_beam_reg),
+    .trn_granted      (trn_granted),
+    .trn_slot         (trn_slot),
+    .slot_lane_busy   (slot_lane_busy),
+    .trn_win_req      (trn_win_req),
+    .trn_win_ack      (trn_win_ack),
+    .snp_win_req      (snp_win_req),
+    .snp_win_ack      (snp_win_ack),
+    .recip_req        (recip_req),
+    .recip_out_valid  (recip_out_valid),
+    .recip_ack        (recip_ack),
+    .res_valid        (res_valid),
+    .res_beam         (res_beam),
+    .meas_valid       (meas_valid),
+    .meas_beam        (meas_beam),
+    .ev_train_skip    (ev_train_skip),
+    .ev_slot_conflict (ev_slot_conflict),
+    .treq_start       (treq_start),
+    .cfg_train_len    (cfg_train_len),
+    .cfg_train_spacing(cfg_train_spacing),
+    .resolved_reg     (resolved_reg),
+    .res_valid_reg    (res_valid_reg),
+    .res_beam_reg     (res_beam_reg),
+    .apply_hit        (apply_hit),
+    .discard_now      (discard_now),
+    .discarded_reg    (discarded_reg),
+    .iv_known         (iv_known),
+    .iv_before        (iv_before),
+    .iv_last          (iv_last),
+    .iv_after         (iv_after)
 );

@@ -25,6 +25,7 @@ module lsbf_seq_apply_sva #(
     input logic [         3*`LSBF_DATA_W-1:0] req_arg0,
     input logic [         3*`LSBF_DATA_W-1:0] req_arg1,
     input logic                               accept,
+    input logic [             `LSBF_TS_W-1:0] take_ts,
     input logic                               ins_valid_reg,
     input logic [                  ENT_W-1:0] ins_entry_reg,
     input logic [      `LSBF_QUEUE_DEPTH-1:0] queue_valid_reg,
@@ -85,7 +86,15 @@ module lsbf_seq_apply_sva #(
         kind = req_kind[src*`LSBF_KIND_W+:`LSBF_KIND_W];
         take_imm = req_imm[src];
         take_ts_given = req_ts[src*TS_W+:TS_W];
-        take_entry[TS_W-1:0] = req_imm[src] ? ts_now + TS_W'(D_MIN) : req_ts[src*TS_W+:TS_W];
+        // An immediate swap may be moved past a measurement interval, which the
+        // sequencer checker judges, so its timestamp is taken as given there
+        if (!req_imm[src]) begin
+          take_entry[TS_W-1:0] = req_ts[src*TS_W+:TS_W];
+        end else if (kind == `LSBF_KIND_SWAP) begin
+          take_entry[TS_W-1:0] = take_ts;
+        end else begin
+          take_entry[TS_W-1:0] = ts_now + TS_W'(D_MIN);
+        end
         take_entry[OP+:3] = {
           kind == `LSBF_KIND_MAP, kind == `LSBF_KIND_NCO, kind == `LSBF_KIND_SWAP
         };
@@ -927,6 +936,7 @@ bind lsbf_sequencer lsbf_seq_apply_sva #(
     .req_arg0       (req_arg0),
     .req_arg1       (req_arg1),
     .accept         (accept),
+    .take_ts        (take_ts),
     .ins_valid_reg  (ins_valid_reg),
     .ins_entry_reg  (ins_entry_reg),
     .queue_valid_reg(queue_valid_reg & ~queue_leave_reg),

@@ -78,6 +78,11 @@ module lsbf_handover_sva #(
       treq_valid
   ) |-> treq_start >= ts_now + WIN_LEAD - 1);
 
+  // Have the correlator take a window in the cycle it is presented, so its interval is known
+  // before an immediate swap judged ahead of it could reach T0
+  a_treq_taken :
+  assert property (@(posedge clk) disable iff (quiet) $rose(treq_valid) |-> treq_ready);
+
   // Swap one beam at a time, never a reserved kind
   a_swap_mask :
   assert property (@(posedge clk) disable iff (quiet)

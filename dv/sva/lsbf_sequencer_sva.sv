@@ -42,7 +42,18 @@ module lsbf_sequencer_sva #(
     input logic [      `LSBF_QUEUE_DEPTH-1:0] queue_valid_reg,
     input logic [      `LSBF_QUEUE_DEPTH-1:0] queue_leave_reg,
     input logic [`LSBF_QUEUE_DEPTH*ENT_W-1:0] queue_entry_reg,
-    input logic                               ins_valid_reg
+    input logic                               ins_valid_reg,
+    input logic                               take,
+    input logic                               take_imm,
+    input logic [                        2:0] take_op,
+    input logic [                 N_BEAM-1:0] take_mask,
+    input logic [             `LSBF_TS_W-1:0] take_ts,
+    input logic [               `LSBF_TS_W:0] now_dmin_reg,
+    input logic [                 N_BEAM-1:0] iv_known,
+    input logic [      `LSBF_TS_W*N_BEAM-1:0] iv_before,
+    input logic [      `LSBF_TS_W*N_BEAM-1:0] iv_last,
+    input logic [      `LSBF_TS_W*N_BEAM-1:0] iv_after,
+    input logic [                 N_BEAM-1:0] apply_hit
 );
 
   localparam int TS_W = `LSBF_TS_W;
@@ -256,6 +267,89 @@ module lsbf_sequencer_sva #(
     end
   endgenerate
 
+  // Restate the intervals as known in each cycle, from the correlator's copy a cycle earlier
+  logic [N_BEAM-1:0] known_q;
+  logic [TS_W-1:0] first_q[N_BEAM];
+  logic [TS_W-1:0] last_q[N_BEAM];
+  logic [TS_W-1:0] after_q[N_BEAM];
+  logic [TS_W-1:0] now_apply_q;
+  logic [TS_W-1:0] now_apply_qq;
+
+  always_ff @(posedge clk) begin
+    known_q <= rst_n ? iv_known : '0;
+    now_apply_q <= now_apply_reg;
+    now_apply_qq <= now_apply_q;
+    for (int b = 0; b < N_BEAM; b++) begin
+      first_q[b] <= iv_before[b*TS_W+:TS_W] + 1'b1;
+      last_q[b]  <= iv_last[b*TS_W+:TS_W];
+      after_q[b] <= iv_after[b*TS_W+:TS_W];
+    end
+  end
+
+  // Work out the timestamp an immediate swap must get
+  logic [  TS_W-1:0] imm_dmin;
+  logic [  TS_W-1:0] imm_expected;
+  logic [N_BEAM-1:0] imm_inside;
+
+  always_comb begin
+    imm_dmin = now_dmin_reg[TS_W-1:0];
+    imm_expected = imm_dmin;
+    for (int b = 0; b < N_BEAM; b++) begin
+      imm_inside[b] = take_mask[b] && known_q[b] && !load_done && imm_dmin >= first_q[b] &&
+          imm_dmin <= last_q[b];
+    end
+    for (int b = 0; b < N_BEAM; b++) begin
+      if (imm_inside[b] && (imm_expected == imm_dmin || after_q[b] > imm_expected)) begin
+        imm_expected = after_q[b];
+      end
+    end
+  end
+
+  // Give an immediate swap the first tag after the latest known interval holding now + D_MIN
+  a_imm_swap_ts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && take_imm && take_op[0] |-> take_ts == imm_expected)
+  else $error("immediate swap got %0d, expected %0d", $sampled(take_ts), $sampled(imm_expected));
+
+  // Flag an applied swap or NCO load that lands in its beam's known interval, and nothing else
+  a_hit_applied :
+  assert property (@(posedge clk) disable iff (!rst_n) (apply_hit & ~(apply_swap | apply_nco)) == '0);
+
+  // Judge an apply against the intervals as known in the cycle its entry was due
+  logic [N_BEAM-1:0] known_qq;
+  logic [N_BEAM-1:0] hit_want;
+  logic [  TS_W-1:0] first_qq [N_BEAM];
+  logic [  TS_W-1:0] last_qq  [N_BEAM];
+
+  always_ff @(posedge clk) begin
+    known_qq <= known_q;
+    first_qq <= first_q;
+    last_qq  <= last_q;
+  end
+
+  always_comb begin
+    for (int b = 0; b < N_BEAM; b++) begin
+      hit_want[b] = known_qq[b] && now_apply_q >= first_qq[b] && now_apply_q <= last_qq[b];
+    end
+  end
+
+  generate
+    for (genvar b = 0; b < N_BEAM; b++) begin : g_hit
+      a_hit_rule :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (apply_swap[b] || apply_nco[b]) && now_apply_q == now_apply_qq + 1'b1 |->
+          apply_hit[b] == hit_want[b])
+      else $error("beam %0d apply flagged %0b", b, $sampled(apply_hit[b]));
+    end
+  endgenerate
+
+  c_imm_swap_moved :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take && take_imm && take_op[0] && imm_inside != '0);
+
+  c_apply_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) apply_hit != '0);
+
 `else
   logic past_valid_q;
   logic [2:0] req_ready_q;
@@ -358,5 +452,16 @@ bind lsbf_sequencer lsbf_sequencer_sva #(
     .queue_valid_reg(queue_valid_reg),
     .queue_leave_reg(queue_leave_reg),
     .queue_entry_reg(queue_entry_reg),
-    .ins_valid_reg  (ins_valid_reg)
+    .ins_valid_reg  (ins_valid_reg),
+    .take           (take),
+    .take_imm       (take_imm),
+    .take_op        (take_op),
+    .take_mask      (take_mask),
+    .take_ts        (take_ts),
+    .now_dmin_reg   (now_dmin_reg),
+    .iv_known       (iv_known),
+    .iv_before      (iv_before),
+    .iv_last        (iv_last),
+    .iv_after       (iv_after),
+    .apply_hit      (apply_hit)
 );

@@ -18,7 +18,17 @@ module lsbf_tracker_sva #(
     input logic [             `LSBF_TS_W-1:0] req_ts,
     input logic [           `LSBF_DATA_W-1:0] req_arg0,
     input logic [           `LSBF_DATA_W-1:0] req_arg1,
-    input logic [`LSBF_TRK_MODE_W*N_BEAM-1:0] trk_mode
+    input logic [`LSBF_TRK_MODE_W*N_BEAM-1:0] trk_mode,
+    input logic [                 N_BEAM-1:0] noted,
+    input logic [                 N_BEAM-1:0] check_reg,
+    input logic [             `LSBF_TS_W-1:0] check_ts_reg,
+    input logic [                 N_BEAM-1:0] move_reg,
+    input logic                               job_start,
+    input logic [                        1:0] pick_beam,
+    input logic [                 N_BEAM-1:0] iv_known,
+    input logic [      `LSBF_TS_W*N_BEAM-1:0] iv_before,
+    input logic [      `LSBF_TS_W*N_BEAM-1:0] iv_last,
+    input logic [      `LSBF_TS_W*N_BEAM-1:0] iv_after
 );
 
   localparam int D_MIN = `LSBF_D_MIN;
@@ -58,6 +68,80 @@ module lsbf_tracker_sva #(
     end
   endgenerate
 
+  // Post a load outside the interval its check found, at the first tag after it when inside
+  localparam int TS_W = `LSBF_TS_W;
+
+  logic [N_BEAM-1:0] seen_known;
+  logic [N_BEAM-1:0] seen_inside;
+  logic [TS_W-1:0] seen_first[N_BEAM];
+  logic [TS_W-1:0] seen_last[N_BEAM];
+
+  always_ff @(posedge clk) begin
+    if (quiet) begin
+      seen_known  <= '0;
+      seen_inside <= '0;
+    end else begin
+      for (int b = 0; b < N_BEAM; b++) begin
+        if (check_reg[b] && !noted[b]) begin
+          seen_known[b] <= iv_known[b];
+          seen_first[b] <= iv_before[b*TS_W+:TS_W] + 1'b1;
+          seen_last[b] <= iv_last[b*TS_W+:TS_W];
+          seen_inside[b] <= iv_known[b] && check_ts_reg > iv_before[b*TS_W+:TS_W] &&
+              check_ts_reg <= iv_last[b*TS_W+:TS_W];
+        end
+      end
+    end
+  end
+
+  // Keep the check of the load a job takes
+  logic job_known;
+  logic job_inside;
+  logic [TS_W-1:0] job_first;
+  logic [TS_W-1:0] job_last;
+
+  always_ff @(posedge clk) begin
+    if (job_start) begin
+      job_known  <= seen_known[pick_beam];
+      job_inside <= seen_inside[pick_beam];
+      job_first  <= seen_first[pick_beam];
+      job_last   <= seen_last[pick_beam];
+    end
+  end
+
+  a_req_outside :
+  assert property (@(posedge clk) disable iff (quiet)
+      req_valid && req_ready && job_known |-> req_ts < job_first || req_ts > job_last)
+  else
+    $error(
+        "beam %0d load for %0d inside its interval %0d to %0d",
+        $sampled(
+            req_beam
+        ),
+        $sampled(
+            req_ts
+        ),
+        $sampled(
+            job_first
+        ),
+        $sampled(
+            job_last
+        )
+    );
+
+  a_req_moved :
+  assert property (@(posedge clk) disable iff (quiet)
+      req_valid && req_ready && job_inside |-> req_ts == job_last + 1'b1)
+  else
+    $error(
+        "beam %0d load moved to %0d, not past its interval", $sampled(req_beam), $sampled(req_ts)
+    );
+
+  a_move_checked :
+  assert property (@(posedge clk) disable iff (quiet) (move_reg & ~$past(check_reg)) == '0);
+
+  c_moved :
+  cover property (@(posedge clk) disable iff (quiet) move_reg != '0);
+
   c_load :
   cover property (@(posedge clk) req_valid && req_ready);
 
@@ -79,5 +163,15 @@ bind lsbf_tracker lsbf_tracker_sva #(
     .req_ts      (req_ts),
     .req_arg0    (req_arg0),
     .req_arg1    (req_arg1),
-    .trk_mode    (trk_mode)
+    .trk_mode    (trk_mode),
+    .noted       (noted),
+    .check_reg   (check_reg),
+    .check_ts_reg(check_ts_reg),
+    .move_reg    (move_reg),
+    .job_start   (job_start),
+    .pick_beam   (pick_beam),
+    .iv_known    (iv_known),
+    .iv_before   (iv_before),
+    .iv_last     (iv_last),
+    .iv_after    (iv_after)
 );

@@ -86,6 +86,10 @@ module tb_trk;
       .N_BEAM(1)
   ) u_dut (
       .clk            (clk),
+      .iv_known    (1'b0),
+      .iv_before   ('0),
+      .iv_last     ('0),
+      .iv_after    ('0),
       .rst_n          (rst_n),
       .ctl_rst        (ctl_rst),
       .ctrl_auto      (1'b1),
