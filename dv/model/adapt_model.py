@@ -316,8 +316,10 @@ SHADOW_READY = 1
 SHIFT_FIELDS = 0x00FF1F1F
 COEF_FIELD = 0x3FFFF
 
-# Interrupt bits that the adaptive loop sets at times the specification leaves open
+# Interrupt bits that the adaptive loop sets at times the specification leaves open, and those
+# of them that the correlator's logged events place outside automatic mode
 IRQ_ADAPT = (1 << 8) | (1 << 9) | (1 << 10) | (1 << 11) | (1 << 17)
+IRQ_CORRELATOR = (1 << 8) | (1 << 9)
 
 
 def pos_reset(elem, n_elem):
@@ -480,6 +482,8 @@ class AdaptRegs:
             return 0
         if getattr(self, "predicted_from", None) is not None and cycle >= self.predicted_from:
             return 0
+        if getattr(self, "correlator_from", None) is not None and cycle >= self.correlator_from:
+            return IRQ_ADAPT & ~IRQ_CORRELATOR
         return IRQ_ADAPT
 
     # Shadows that the generator writes: the register model learns their contents

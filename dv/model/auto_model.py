@@ -9,6 +9,8 @@ import numpy as np
 A = 16
 D_MIN = 20
 L_RX = 28
+RST_LEN = 16
+READ_LAG = 3
 KIND_SWAP = 0
 KIND_NCO = 1
 KIND_MAP = 2
@@ -38,6 +40,7 @@ IRQ_PREDICTED_IN_AUTO = ((1 << IRQ_TRAIN_SKIP) | (1 << IRQ_SLOT_CONFLICT) | (1 <
 
 # Tracker
 TRK_PERIOD = 1 << 18
+TRK_PLAN_WINDOW = 256
 LOAD_OFFSET_MIN = 256
 LOAD_WITHIN = 64
 
@@ -113,7 +116,9 @@ class AutoLog:
         expected = {"Q": 9, "P": 5, "C": 6, "S": 5, "R": 3, "B": 3, "D": 3, "V": 6, "T": 3,
                     "U": 7, "E": 2 + len(PULSES), "Y": 7, "Z": 3, "F": 7}
         kind = words[1] if len(words) > 1 else ""
-        if kind == "W":
+        if kind == "P" and len(words) == 6:
+            size = 6
+        elif kind == "W":
             size = 6 + 2 * self.n_elem
         elif kind == "M":
             size = 4 + self.n_beam
@@ -206,12 +211,127 @@ class AutoState:
                       " ".join("source %d" % t[0] for t in takes))
         return [t for t in takes if t[0] != SRC_SW]
 
-    def check_response(self, cycle, source, reason):
-        """The outcome logged a cycle after the judgement against the model's."""
+    def check_response(self, cycle, source, reason, ts=None):
+        """The outcome logged a cycle after the judgement against the model's, with the
+        timestamp given when the log carries it."""
         seen = self.log.responses.get(cycle + 1)
         expected = (source, int(reason != 0), reason)
-        if seen != expected:
+        if seen is not None and len(seen) == 4 and ts is not None:
+            expected += (ts & 0xFFFFFFFFFFFFFFFF,)
+            if seen != expected:
+                self.fail(cycle + 1, "sequencer outcome (source, refused, reason, T)", expected,
+                          seen)
+        elif seen != expected:
             self.fail(cycle + 1, "sequencer outcome (source, refused, reason)", expected, seen)
+
+
+# ---------------------------------------------------------------------------
+# Measurement intervals of the training windows
+
+# An interval is known from this many cycles after the correlator takes its window, to the
+# sequencer and the tracker, and the tracker judges its load this many cycles after its event
+INTERVAL_KNOWN = 6
+TRACKER_KNOWN = 3
+
+# Tags beyond L of the 16-lag search, and the cycles from the last tag of the second sequence to
+# meas_valid
+SEARCH_TAIL = 14
+MEAS_AFTER = 92
+
+# Lead of the scheduler's window takes over T0, and the cycles after a boundary they fall within
+TAKE_LEAD = 31
+TAKE_WITHIN = 64
+
+REG_TRAIN_CFG_OF = 0x20
+
+
+class Interval:
+    """A window the correlator took, with its interval of tags I0 to I1."""
+
+    def __init__(self, beam, take, t0, length, spacing):
+        self.beam = beam
+        self.take = take
+        self.t0 = t0
+        self.length = length
+        self.spacing = spacing
+        self.i0 = t0
+        self.i1 = t0 + spacing + length + SEARCH_TAIL
+        self.close = None
+        self.dropped = None
+        self.discard = None
+
+    def __repr__(self):
+        return "window of beam %d taken in %d, tags %d to %d" % (self.beam, self.take, self.i0,
+                                                                self.i1)
+
+
+class Intervals:
+    """The windows of one epoch that the sequencer and the tracker see. The correlator's takes
+    come from the log, and a take followed by the correlator's skip or refusal event in the next
+    cycle opened no window (SchedulerEvents judges those events against their rules). A window
+    is known from its take plus INTERVAL_KNOWN until it closes, and never after a timestamp load
+    or a control-plane reset that follows its take. A window whose first tag is no longer ahead
+    is dropped and never known."""
+
+    def __init__(self, control):
+        import adapt_model
+
+        self.control = control
+        log = control.auto.log
+        start, stop = control.start, control.stop
+        n_beam = control.params.n_beam
+        events = control.events
+        lengths = [WriteTimeline(events, 0x100 + 0x40 * b + REG_TRAIN_CFG_OF,
+                                 adapt_model.TRAIN_CFG_RESET, 0x03FFF1FF) for b in range(n_beam)]
+        spacing = WriteTimeline(events, REG_TRAIN_SPACING, adapt_model.TRAIN_SPACING_RESET,
+                                0xFFFFFFFF)
+        refused = set(log.pulses["corr_skip"]) | set(log.pulses["corr_conflict"])
+        self.windows = [[] for _ in range(n_beam)]
+        for take, beam, t0, _, _, _ in sorted(w for w in log.windows if start <= w[0] <= stop):
+            if beam >= n_beam or take + CORRELATOR_LAG in refused:
+                continue
+            length = lengths[beam].at(take) & 0x1FF
+            window = Interval(beam, take, t0, length, max(spacing.at(take), length + 64))
+            self.windows[beam].append(window)
+        ends = {}
+        for cycle, beam, _, _, _ in log.meas:
+            ends.setdefault(beam, []).append(cycle)
+        for beam, windows in enumerate(self.windows):
+            for index, window in enumerate(windows):
+                later = [c for c in ends.get(beam, []) if c > window.take]
+                if index + 1 < len(windows):
+                    later = [c for c in later if c < windows[index + 1].take]
+                    later.append(windows[index + 1].take)
+                window.close = min(later) if later else None
+        self.resets = list(control.nav.ctl_resets)
+
+    def _dropped(self, window):
+        """A window whose T0 was less than now + 4 at its take, judged once now is known."""
+        if window.dropped is None:
+            now = self.control.now_at(window.take)
+            window.dropped = window.t0 < now + 4
+        return window.dropped
+
+    def known(self, beam, cycle):
+        """Windows of a beam whose interval is known in a cycle."""
+        found = []
+        for window in self.windows[beam]:
+            if window.take + INTERVAL_KNOWN > cycle:
+                break
+            if window.close is not None and window.close < cycle:
+                continue
+            if any(window.take < c <= cycle for c in self.control.load_cycles):
+                continue
+            if any(window.take < c <= cycle for c in self.resets):
+                continue
+            if not self._dropped(window):
+                found.append(window)
+        return found
+
+    def moved(self, beam, ts, cycle):
+        """A tracker load's timestamp: the first tag after a known interval that holds it."""
+        ends = [w.i1 + 1 for w in self.known(beam, cycle) if w.i0 <= ts <= w.i1]
+        return max(ends) if ends else ts
 
 
 def mast_changes(control, log, n_beam):
@@ -275,6 +395,21 @@ def open_irq(control, first):
     state.irq_counts = events.counts
     control.adapt.predicted_from = start
     control.nav.predicted_from = start
+
+
+def open_correlator_irq(control):
+    """Outside automatic mode, place the correlator's skip, drop, discard and refusal events,
+    each judged against its rule as in automatic mode."""
+    state = control.auto
+    if state is None or not state.log.scheduler_logged:
+        return
+    events = SchedulerEvents(control, state)
+    events.correlator()
+    for name in ("corr_skip", "corr_conflict"):
+        for pulse in events.free[name]:
+            state.fail(pulse, "event output %s" % name, "a pulse that a rule allows", "a pulse")
+    state.irq_counts = {name: events.counts[name] for name in ("corr_skip", "corr_conflict")}
+    control.adapt.correlator_from = control.start
 
 
 # ---------------------------------------------------------------------------
@@ -409,6 +544,7 @@ class SchedulerEvents:
         self.n_beam = log.n_beam
         self.trace = control.now_trace.astype(np.int64)
         self.counts = {name: 0 for name in PULSES}
+        self.used = {}
         self.free = {name: [c for c in log.pulses[name] if start <= c <= stop + 1]
                      for name in PULSES}
 
@@ -455,6 +591,7 @@ class SchedulerEvents:
         pulses = self.free[name]
         index = bisect.bisect_left(pulses, first)
         if index < len(pulses) and pulses[index] <= last:
+            self.used.setdefault(name, set()).add(pulses[index])
             return pulses.pop(index)
         return None
 
@@ -588,11 +725,33 @@ class SchedulerEvents:
                 return True
         return False
 
+    def interval_of(self, beam, take):
+        """The model's interval of a window taken in a cycle, None when it opened none."""
+        intervals = getattr(self.control, "intervals", None)
+        if intervals is None:
+            return None
+        for window in intervals.windows[beam]:
+            if window.take == take:
+                return window
+        return None
+
+    def usual_close(self, window):
+        """The cycle in which a window reports meas_valid when it is not discarded."""
+        return window.take + window.t0 - self.now(window.take) + window.spacing + \
+            window.length + MEAS_AFTER
+
     def release(self, beam, taken):
         """The cycle a taken window's result stops being in flight."""
         resets = [c for c in self.resets if c > taken]
         end = resets[0] if resets else self.stop + 1
         firsts = [c for c, b in self.log.firsts if b == beam and taken < c < end]
+
+        # A discard before res_valid clears BUSY in the cycle after it
+        window = self.interval_of(beam, taken)
+        if window is not None and window.discard is not None:
+            firsts = [c for c in firsts if c <= window.discard]
+            if not firsts:
+                return min(end, window.discard + 1)
         if not firsts:
             return end
         first = firsts[0]
@@ -657,6 +816,16 @@ class SchedulerEvents:
                                 "kept")
             done = [c for c in ends.get(beam, []) if c > take]
             end = done[0] if done else self.stop + 1
+            window = self.interval_of(beam, take)
+            if window is not None and window.discard is not None:
+                end = self.usual_close(window)
+
+            # A control-plane reset closes the window without reporting it
+            resets = [c for c in self.resets if c > take]
+            if resets:
+                end = min(end, resets[0])
+            if window is not None and self.active(take) and not loading:
+                self.scheduler_take(take, window, label)
             # Keep the window's lane, with the tag up to which it surely holds its slot
             length = self.train_cfg[beam].at(take) & 0x1FF
             spacing = max(self.spacing.at(take), length + 64)
@@ -665,11 +834,46 @@ class SchedulerEvents:
             self.flight[beam].append((take, self.release(beam, take)))
             self.windows[beam].append(take)
 
+        self.discarded()
+
         # Skips of armed windows whose tags a timestamp load moved past them
         for cycle in list(self.free["corr_skip"]):
             if any(cycle - 64 <= c <= cycle for c in self.loads):
                 self.free["corr_skip"].remove(cycle)
                 self.place(IRQ_TRAIN_SKIP, "corr_skip", cycle - CORRELATOR_LAG)
+
+    def scheduler_take(self, take, window, label):
+        """A window of the scheduler is taken at least TAKE_LEAD cycles before its T0, and
+        within TAKE_WITHIN cycles after its boundary."""
+        lead = window.t0 - self.now(take)
+        if lead < TAKE_LEAD:
+            self.state.fail(take, label, "taken at least %d cycles before T0" % TAKE_LEAD,
+                            "%d cycles" % lead)
+        index = bisect.bisect_right(self.boundaries, take) - 1
+        if index >= 0 and take - self.boundaries[index] > TAKE_WITHIN:
+            self.state.fail(take, label, "taken within %d cycles after the boundary" %
+                            TAKE_WITHIN, "%d cycles" % (take - self.boundaries[index]))
+
+    def discarded(self):
+        """A window discarded by a command inside its interval raises TRAIN_SKIP in the apply
+        cycle and reports no res_valid or meas_valid after it."""
+        for cycle, beam, window in getattr(self.control, "discards", []):
+            if not self.start <= cycle <= self.stop:
+                continue
+            label = "discard of the %s in cycle %d" % (window, cycle)
+            pulse = self.take("corr_skip", cycle + CORRELATOR_LAG, cycle + CORRELATOR_LAG)
+            merged = cycle + CORRELATOR_LAG in self.used.get("corr_skip", ())
+            in_reset = any(r <= cycle <= r + RST_LEN for r in self.resets)
+            if pulse is None and not merged and not in_reset:
+                self.state.fail(cycle, label, "TRAIN_SKIP in the apply cycle", "not raised")
+            if pulse is not None:
+                self.place(IRQ_TRAIN_SKIP, "corr_skip", cycle)
+            close = self.usual_close(window)
+            for kind, reports in (("res_valid", self.log.firsts), ("meas_valid", [
+                    (c, b) for c, b, _, _, _ in self.log.meas])):
+                late = [c for c, b in reports if b == beam and cycle < c <= close]
+                if late:
+                    self.state.fail(late[0], label, "no %s after the discard" % kind, "reported")
 
     # Velocity alarm
 
@@ -1014,10 +1218,38 @@ def check_commands(control, state, params):
             on_period = event % TRK_PERIOD == 0
             times = [c for c in meas_cycles.get(cmd.beam, []) if c <= cycle]
             on_meas = bool(times) and control.now_at(times[-1]) == event
-            if not on_period and not on_meas:
+            moved = cmd.ts in tracker_stamps(control, cmd.beam, cycle, times[-1:], load_offset)
+            if not on_period and not on_meas and not moved:
                 state.fail(cycle, "tracker load timestamp",
-                           "a multiple of 2^18 or a measurement, plus %d" % load_offset, cmd.ts)
+                           "a multiple of 2^18 or a measurement, plus %d, or the first tag "
+                           "after a known interval that holds it" % load_offset, cmd.ts)
+            for window in control.intervals.known(cmd.beam, cycle) if control.intervals else []:
+                planned = [c for c in tracker_events(control, cycle, times[-1:])
+                           if window.take + INTERVAL_KNOWN <= c + TRACKER_KNOWN]
+                if planned and window.i0 <= cmd.ts <= window.i1:
+                    state.fail(cycle, "tracker load timestamp", "outside the %s, known when it "
+                               "was planned" % window, cmd.ts)
     return checked
+
+
+def tracker_events(control, cycle, meas):
+    """Cycles c from which a tracker load taken in a cycle may have been planned: the beam's
+    last measurement and the last multiple of 2^18 of the planning window."""
+    first = max(control.start, cycle - TRK_PLAN_WINDOW)
+    trace = control.now_trace[first - control.start:cycle - control.start + 1]
+    rows = np.nonzero(trace % np.uint64(TRK_PERIOD) == 0)[0]
+    return list(meas) + [first + int(row) for row in rows[-1:]]
+
+
+def tracker_stamps(control, beam, cycle, meas, load_offset):
+    """Timestamps a tracker load may carry, each moved past an interval known in c + 3."""
+    stamps = []
+    for event in tracker_events(control, cycle, meas):
+        ts = control.now_at(event) + load_offset
+        if control.intervals is not None:
+            ts = control.intervals.moved(beam, ts, event + TRACKER_KNOWN)
+        stamps.append(ts)
+    return stamps
 
 
 def mask_word(word, n_beam):
@@ -1084,6 +1316,8 @@ def compare(prediction, tally, log=None):
             print("check: automatic mode: events placed after their rules: %s, %d WEAK tests "
                   "bounded" % (", ".join("%s %d" % item for item in counts.items()),
                                getattr(state, "weak_bounded", 0)))
+        report_intervals(state)
+        check_discard_busy(state)
         for fault in state.faults:
             tally.fail(*fault)
         if not state.faults:
@@ -1095,6 +1329,197 @@ def compare(prediction, tally, log=None):
             measure_handover_swap(words, where, log, prediction, tally)
         elif words[0] == "AUTO_ADAPTIVE":
             measure_adaptive(words, prediction, tally)
+        elif words[0] in INTERVAL_MEASURES:
+            measure_intervals(words, prediction, tally)
+
+
+# ---------------------------------------------------------------------------
+# Commands against the measurement intervals
+
+# Judgements this close to an end of an interval are reported and counted
+EDGE_REPORT = 3
+REG_TRAIN_STAT = 0x30
+TRAIN_STAT_BUSY = 11
+
+
+def report_intervals(state):
+    """Print the windows discarded and the immediate swaps moved past an interval."""
+    control = getattr(state, "control", None)
+    if control is None or control.intervals is None:
+        return
+    windows = sum(len(w) for w in control.intervals.windows)
+    moved = [(c, n, cmd) for c, n, cmd, _ in state.hw_commands
+             if cmd.kind == KIND_SWAP and cmd.immediate and cmd.ts != n + D_MIN]
+    print("check: intervals: %d windows taken, %d discarded, %d immediate scheduler swaps moved "
+          "past an interval" % (windows, len(control.discards), len(moved)))
+    for cycle, beam, window in control.discards[:8]:
+        print("check: intervals: %s discarded in cycle %d" % (window, cycle))
+    _, inside = interval_edges(state)
+    for cycle, beam, ts, window in inside:
+        state.fail(cycle, "immediate swap of beam %d" % beam, "outside the %s" % window, ts)
+
+
+def check_discard_busy(state):
+    """TRAIN_STAT.BUSY of a window discarded before its res_valid reads 1 up to the discard and
+    0 from the cycle after it until the beam's next window."""
+    control = getattr(state, "control", None)
+    if control is None or control.intervals is None:
+        return
+    for cycle, beam, window in control.discards:
+        if any(b == beam and window.take < c <= cycle for c, b in state.log.firsts):
+            continue
+        later = [w.take for w in control.intervals.windows[beam] if w.take > window.take]
+        last = later[0] if later else control.stop
+        addr = 0x100 + 0x40 * beam + REG_TRAIN_STAT
+        for event in state.events:
+            if event.kind != "R" or event.addr != addr or event.resp != 0:
+                continue
+            sampled = event.cycle - READ_LAG
+            if window.take + 2 <= sampled <= cycle:
+                expected = 1
+            elif cycle < sampled <= last:
+                expected = 0
+            else:
+                continue
+            seen = event.data >> TRAIN_STAT_BUSY & 1
+            if seen != expected:
+                state.fail(event.cycle, "TRAIN_STAT.BUSY of beam %d sampled in cycle %d, "
+                           "discard in %d" % (beam, sampled, cycle), expected, seen)
+
+
+def swap_cause(control, beam, cycle):
+    """What made a beam's shadow ready last before a cycle: software, training or re-steer."""
+    marks = [(c, kind) for c, b, kind in control.ready_marks if b == beam and c <= cycle]
+    if not marks:
+        return None
+    mark, kind = marks[-1]
+    if kind == "software":
+        return kind
+    log = control.auto.log
+    results = [e[0] for e in log.runs if e[1] == "W" and e[2] == beam and e[0] < mark]
+    requests = [e[0] for e in log.runs if e[1] == "T" and e[2] >> beam & 1 and e[0] < mark]
+    if not results and not requests:
+        return None
+    if results and (not requests or results[-1] >= requests[-1]):
+        return "training"
+    return "resteer"
+
+
+def interval_edges(state):
+    """(cause, end, offset, cycle, T, window) of every scheduler immediate swap judged with
+    now + D_MIN near an end of an interval known in its judgement cycle, and (cycle, beam, T,
+    window) of any that the model left inside such an interval."""
+    control = state.control
+    found = []
+    inside = []
+    for cycle, now, cmd, reason in state.hw_commands:
+        if cmd.source != SRC_HANDOVER or cmd.kind != KIND_SWAP or not cmd.immediate:
+            continue
+        beam = cmd.arg0.bit_length() - 1
+        if control.intervals is None or beam >= control.params.n_beam:
+            continue
+        x = now + D_MIN
+        cause = swap_cause(control, beam, cycle)
+        for window in control.intervals.known(beam, cycle):
+            if window.i0 <= cmd.ts <= window.i1:
+                inside.append((cycle, beam, cmd.ts, window))
+            for end, tag in (("start", window.i0), ("end", window.i1)):
+                if abs(x - tag) <= EDGE_REPORT:
+                    found.append((cause, end, x - tag, cycle, cmd.ts, window))
+    return found, inside
+
+
+INTERVAL_MEASURES = ("INTERVAL_EDGES", "INTERVAL_DISCARD", "INTERVAL_TRACKER")
+
+
+def measure_intervals(words, prediction, tally):
+    if words[0] == "INTERVAL_EDGES":
+        measure_interval_edges(words, prediction, tally)
+    elif words[0] == "INTERVAL_TRACKER":
+        measure_interval_tracker(words, prediction, tally)
+    else:
+        measure_interval_discard(words, prediction, tally)
+
+
+def measure_interval_tracker(words, prediction, tally):
+    """MEASURE INTERVAL_TRACKER beam T: a tracker load planned for T inside a known interval of
+    the beam was posted for the first tag after it."""
+    try:
+        beam, tag = int(words[1]), int(words[2])
+    except (ValueError, IndexError):
+        tally.fail(-1, "MEASURE INTERVAL_TRACKER", "beam T", " ".join(words))
+        return
+    found = []
+    for state in prediction.auto:
+        control = getattr(state, "control", None)
+        if control is None or control.intervals is None:
+            continue
+        ends = [w.i1 + 1 for w in control.intervals.windows[beam] if w.i0 <= tag <= w.i1]
+        for cycle, _, cmd, reason in state.hw_commands:
+            if cmd.source == SRC_TRACKER and cmd.beam == beam and cmd.ts in ends:
+                found.append((cycle, cmd.ts, reason))
+    for cycle, ts, reason in found:
+        print("measure: INTERVAL_TRACKER load of beam %d planned for %d posted for %d, judged in "
+              "cycle %d with reason %d" % (beam, tag, ts, cycle, reason))
+    if not found:
+        print("measure: INTERVAL_TRACKER no load of beam %d moved from %d" % (beam, tag))
+        tally.fail(-1, "MEASURE INTERVAL_TRACKER beam %d T %d" % (beam, tag),
+                   "a load moved past the interval", "none")
+    else:
+        tally.ok()
+
+
+def measure_interval_discard(words, prediction, tally):
+    """MEASURE INTERVAL_DISCARD beam T: a command of timestamp T discards a window of the beam."""
+    try:
+        beam, tag = int(words[1]), int(words[2])
+    except (ValueError, IndexError):
+        tally.fail(-1, "MEASURE INTERVAL_DISCARD", "beam T", " ".join(words))
+        return
+    found = []
+    for control, _ in prediction.epochs:
+        for cycle, index, window in getattr(control, "discards", []):
+            if index == beam and control.now_at(cycle) + A == tag:
+                found.append((cycle, window))
+    for cycle, window in found:
+        print("measure: INTERVAL_DISCARD the command of T %d discards the %s in cycle %d" % (
+            tag, window, cycle))
+    if not found:
+        print("measure: INTERVAL_DISCARD no window of beam %d discarded by T %d" % (beam, tag))
+        tally.fail(-1, "MEASURE INTERVAL_DISCARD beam %d T %d" % (beam, tag),
+                   "a window discarded", "none")
+    else:
+        tally.ok()
+
+
+def measure_interval_edges(words, prediction, tally):
+    """MEASURE INTERVAL_EDGES cause end first last: immediate swaps of shadows that the cause
+    made ready were judged with now + D_MIN at every offset from first to last of that end of an
+    interval of their beam."""
+    try:
+        cause, end, first, last = words[1], words[2], int(words[3]), int(words[4])
+    except (ValueError, IndexError):
+        tally.fail(-1, "MEASURE INTERVAL_EDGES", "cause start|end first last", " ".join(words))
+        return
+    seen = {}
+    for state in prediction.auto:
+        if getattr(state, "control", None) is None:
+            continue
+        for item in interval_edges(state)[0]:
+            if item[0] == cause and item[1] == end:
+                seen.setdefault(item[2], []).append(item)
+    for offset in sorted(seen):
+        for _, _, _, cycle, ts, window in seen[offset]:
+            print("measure: INTERVAL_EDGES %s %s %+d: swap judged in cycle %d, T %d, %s" % (
+                cause, end, offset, cycle, ts, window))
+    missing = [k for k in range(first, last + 1) if k not in seen]
+    print("measure: INTERVAL_EDGES %s %s: offsets %s seen, %s missing" % (
+        cause, end, sorted(seen), missing or "none"))
+    if missing:
+        tally.fail(-1, "MEASURE INTERVAL_EDGES %s %s" % (cause, end),
+                   "every offset from %d to %d" % (first, last), "missing %s" % missing)
+    else:
+        tally.ok()
 
 
 def measure_adaptive(words, prediction, tally):
@@ -1224,6 +1649,11 @@ def check_tracker(control, state, params, events):
         beams[beam].restart()
         updates[beam] = 0
 
+    def moved(beam, ts, cycle):
+        if control.intervals is None:
+            return ts
+        return control.intervals.moved(beam, ts, cycle + TRACKER_KNOWN)
+
     def prediction_candidates(cycle, beam):
         index = bisect.bisect_left(geo_cycles, cycle) - 1
         picks = [geo[index]] if index >= 0 else []
@@ -1237,7 +1667,7 @@ def check_tracker(control, state, params, events):
     def judge(cycle, beam, measurement, cfg):
         nonlocal checked
         now = int(trace[cycle - start])
-        ts = now + cfg["load_offset"]
+        ts = moved(beam, now + cfg["load_offset"], cycle)
         candidates = prediction_candidates(cycle, beam)
         before = copy.deepcopy(beams[beam])
         if measurement is not None and measurement[2] and beams[beam].mode == 2:
@@ -1299,7 +1729,7 @@ def check_tracker(control, state, params, events):
             for beam in range(n_beam):
                 if not tracked[beam]:
                     continue
-                ts = int(trace[cycle - start]) + cfg["load_offset"]
+                ts = moved(beam, int(trace[cycle - start]) + cfg["load_offset"], cycle)
                 if (beam, ts) not in posted:
                     # A waiting or replacing measurement load leaves no load of its own
                     waiting = any(beam == m[1] and cycle - 4 * LOAD_WITHIN <= m[0] <= cycle
@@ -1510,7 +1940,8 @@ def directions_near(changes, cycle, slack=3):
 # ---------------------------------------------------------------------------
 # A handover and a bank swap on one sample
 
-MEASURES = ("HANDOVER_SWAP", "AUTO_ADAPTIVE")
+MEASURES = ("HANDOVER_SWAP", "AUTO_ADAPTIVE", "INTERVAL_EDGES", "INTERVAL_DISCARD",
+            "INTERVAL_TRACKER")
 AROUND = 32
 
 

@@ -468,12 +468,15 @@ class Sequencer:
                 return True
         return False
 
-    def judge(self, cmd, now, shadow, count=None, stale=False):
-        """Return the refusal reason (REASON_NONE when accepted)."""
+    def judge(self, cmd, now, shadow, count=None, stale=False, place=None):
+        """Return the refusal reason (REASON_NONE when accepted). An immediate swap takes its
+        timestamp from place when given, which keeps it out of the measurement intervals."""
         if count is None:
             count = len(self.queue)
         if cmd.immediate:
             cmd.ts = now + D_MIN
+            if place is not None and cmd.kind == KIND_SWAP:
+                cmd.ts = place(cmd.arg0, cmd.ts)
         if stale:
             return REASON_STALE
         if self.invalid(cmd):
@@ -1081,6 +1084,11 @@ class ControlModel:
 
         # Automatic mode from the monitors' logs, attached before run
         self.auto = None
+        self.events = events
+        self.intervals = None
+        self.load_cycles = []
+        self.discards = []
+        self.ready_marks = []
         self.boundary_ts = set()
         self.cancel_cycles = []
 
@@ -1359,6 +1367,7 @@ class ControlModel:
                 if bits >> beam & 1 and state[beam] == FREE and not self.generator_holds(
                         beam, cycle - 1):
                     self.shadow[beam] = READY
+                    self.ready_marks.append((cycle, beam, "software"))
                 if bits >> (8 + beam) & 1 and state[beam] == READY:
                     self.shadow[beam] = FREE
 
@@ -1625,14 +1634,15 @@ class ControlModel:
         # Stale when a load cycle falls after the planning cycle and at or before this one
         planned = self.push_planned(event, cycle)
         stale = int(self.epoch_trace[planned - self.start]) != self.epoch
-        reason = self.sequencer.judge(cmd, now, self.shadow, count, stale)
+        reason = self.sequencer.judge(cmd, now, self.shadow, count, stale,
+                                      self.swap_placer(cycle))
         self.push_resp[event.cycle] = OKAY if reason == REASON_NONE else SLVERR
         self.unknown_push.append((cycle - 1, event.cycle))
         self.status_set(self.last_ins_now, cycle, now)
         self.status_set(self.last_ins_t, cycle, cmd.ts)
         refused = reason != REASON_NONE
         if self.auto is not None:
-            self.auto.check_response(cycle, SRC_SW, reason)
+            self.auto.check_response(cycle, SRC_SW, reason, cmd.ts)
         self.status_set(self.seq_outcome, cycle, int(refused) << 8 | reason << 9)
         if refused:
             self.refuse(cmd, reason, cycle)
@@ -1654,7 +1664,13 @@ class ControlModel:
         if source == SRC_TRACKER and kind == KIND_NCO and not immediate:
             offset = max(self.nav.regs.get("TRK_CFG", 0x10000000) >> 16, TRK_LOAD_OFFSET_MIN)
             for planned in range(cycle, max(self.start, cycle - TRK_PLAN_WINDOW) - 1, -1):
-                if int(self.now_trace[planned - self.start]) + offset == ts:
+                planned_ts = int(self.now_trace[planned - self.start]) + offset
+                if self.intervals is not None:
+                    moved = self.intervals.moved(take[2], planned_ts,
+                                                 planned + auto_model.TRACKER_KNOWN)
+                else:
+                    moved = planned_ts
+                if ts in (planned_ts, moved):
                     return int(self.epoch_trace[planned - self.start])
 
         # Walk back over the cycles that a source of higher priority won
@@ -1683,8 +1699,9 @@ class ControlModel:
                       arg1=arg1, source=source)
         now = int(self.now)
         stale = self.request_epoch(take, cycle) != self.epoch
-        reason = self.sequencer.judge(cmd, now, self.shadow, count, stale)
-        self.auto.check_response(cycle, source, reason)
+        reason = self.sequencer.judge(cmd, now, self.shadow, count, stale,
+                                      self.swap_placer(cycle))
+        self.auto.check_response(cycle, source, reason, cmd.ts)
         self.auto.hw_commands.append((cycle, now, cmd, reason))
         if reason != REASON_NONE:
             self.refuse(cmd, reason, cycle)
@@ -1732,6 +1749,7 @@ class ControlModel:
                                   "state %d" % self.shadow[index])
                     self.later(cycle + 1, self._set_shadow(index, READY, (FREE,)))
                     auto.gen_marks.append((cycle, index))
+                    self.ready_marks.append((cycle + 1, index, "generator"))
         mask = auto.log.discards.get(cycle, 0)
         for beam in range(self.params.n_beam):
             if mask >> beam & 1:
@@ -1742,6 +1760,39 @@ class ControlModel:
 
     def now_at(self, cycle):
         return int(self.now_trace[cycle - self.start])
+
+    # Measurement intervals of the training windows
+
+    def swap_placer(self, cycle):
+        """The timestamp an immediate swap judged in this cycle gets: the first tag after the
+        latest interval known now that holds now + D_MIN, for the beams of its mask."""
+        if self.intervals is None:
+            return None
+
+        def place(mask, ts):
+            ends = [window.i1 + 1 for beam in range(self.params.n_beam) if mask >> beam & 1
+                    for window in self.intervals.known(beam, cycle)
+                    if window.i0 <= ts <= window.i1]
+            return max(ends) if ends else ts
+        return place
+
+    def discard_windows(self, cycle, entries):
+        """Windows that a swap or NCO load applied in this cycle discards, found on the
+        intervals known in the cycle before."""
+        if self.intervals is None:
+            return
+        for entry in entries:
+            if entry.kind == KIND_SWAP:
+                beams = [b for b in range(self.params.n_beam) if entry.arg0 >> b & 1]
+            elif entry.kind == KIND_NCO:
+                beams = [entry.beam]
+            else:
+                continue
+            for beam in beams:
+                for window in self.intervals.known(beam, cycle - 1):
+                    if window.i0 <= entry.ts <= window.i1 and window.discard is None:
+                        window.discard = cycle
+                        self.discards.append((cycle, beam, window))
 
     def _set_shadow(self, beam, state, only=None):
         def action():
@@ -1755,6 +1806,7 @@ class ControlModel:
             return
         swap_mask, nco, map_word = combine_entries(entries)
         self.applies.append((cycle, entries))
+        self.discard_windows(cycle, entries)
         sample = cycle + A
         for beam in range(self.params.n_beam):
             if not swap_mask >> beam & 1:
@@ -1819,6 +1871,7 @@ class ControlModel:
             self.arm = False
             self.arm_reg.set(cycle + 1, cycle + 1, 0)
             self.hw_event(IRQ_TS_LOADED, cycle)
+            self.load_cycles.append(cycle)
             self.frame_next = self.load_value + self.frame_len
             if self.frame_len != self.load_frame_len:
                 self.frame_next_reg.set(first, cycle + 1 + FRAME_NEXT_SLACK,
@@ -1856,6 +1909,8 @@ class ControlModel:
         self.push_resp = {}
         self.nco_freq_tl = [Timeline(0) for _ in range(n_beam)]
         self.nco_rate_tl = [Timeline(0) for _ in range(n_beam)]
+        if self.auto is not None and hasattr(self.auto.log, "windows"):
+            self.intervals = auto_model.Intervals(self)
         now = 0
         for cycle in range(self.start, self.stop + 1):
             # Time base edge
@@ -2631,6 +2686,8 @@ def predict(log, resolve=True):
             result.tx_paths.append(path)
         if control.auto is not None and control.nav.auto_from is not None:
             auto_model.open_irq(control, control.nav.auto_from)
+        elif control.auto is not None:
+            auto_model.open_correlator_irq(control)
         control.interrupts.run()
         if stop is not None:
             control.interrupts.irq[stop + 1 - control.start:] = -1

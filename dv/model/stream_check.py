@@ -361,6 +361,8 @@ def run_epoch(log, folder, first, last, events, streams, prediction, tally, size
     control.interrupts.bulk_events(model.IRQ_RX_SAT, sat_sure, sat_maybe)
     if control.auto is not None and control.nav.auto_from is not None:
         auto_model.open_irq(control, control.nav.auto_from)
+    elif control.auto is not None:
+        auto_model.open_correlator_irq(control)
     control.interrupts.run()
 
     # Register reads that need the counters or the interrupt pass
@@ -455,6 +457,8 @@ def check(folder):
     for words, where in log.measures:
         if words[0] == "RESID_FREQ":
             nav_model.measure_resid(words, where, tally, log)
+        elif words[0] in auto_model.INTERVAL_MEASURES:
+            auto_model.measure_intervals(words, prediction, tally)
         else:
             tally.fail(-1, "MEASURE %s" % words[0], "a measurement of a log within one window",
                        where)

@@ -521,7 +521,7 @@ class HardwareSources:
     def takes_at(self, cycle):
         return self.log.takes.get(cycle, [])
 
-    def check_response(self, cycle, source, reason):
+    def check_response(self, cycle, source, reason, ts=None):
         self.responses[cycle] = (source, reason)
 
 

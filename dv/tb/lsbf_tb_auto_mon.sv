@@ -31,7 +31,8 @@ module lsbf_tb_seq_mon #(
     input logic          rsp_valid,
     input logic [   1:0] rsp_src,
     input logic          rsp_refused,
-    input logic [   2:0] rsp_reason
+    input logic [   2:0] rsp_reason,
+    input logic [  63:0] rsp_ts
 );
   int fd = 0;
 
@@ -46,8 +47,8 @@ module lsbf_tb_seq_mon #(
                     req_kind[2*s+:2], req_beam[2*s+:2], req_imm[s], req_ts[64*s+:64],
                     req_arg0[32*s+:32], req_arg1[32*s+:32]);
       if (rsp_valid === 1'b1)
-        $fdisplay(fd, "%0h P %0d %0h %0h", tb_lsbf.u_log.obs_cyc, rsp_src, rsp_refused,
-                  rsp_reason);
+        $fdisplay(fd, "%0h P %0d %0h %0h %016h", tb_lsbf.u_log.obs_cyc, rsp_src, rsp_refused,
+                  rsp_reason, rsp_ts);
     end
   end
 endmodule
@@ -281,7 +282,8 @@ bind lsbf_sequencer lsbf_tb_seq_mon #(
     .rsp_valid  (rsp_valid),
     .rsp_src    (rsp_src),
     .rsp_refused(rsp_refused),
-    .rsp_reason (rsp_reason)
+    .rsp_reason (rsp_reason),
+    .rsp_ts     (rsp_ts)
 );
 
 bind lsbf_coef_gen lsbf_tb_gen_mon #(

@@ -167,6 +167,12 @@ endtask
 // Write a steering bank towards u at the centre tap of a beam's free shadow and swap it in
 task automatic adp_steering_bank(input int beam, input real u, input int amplitude,
                                  input int shift);
+  adp_shadow_bank(beam, u, amplitude, shift);
+  adp_swap_now(32'd1 << beam);
+endtask
+
+// Write the steering bank into a beam's free shadow and mark it ready
+task automatic adp_shadow_bank(input int beam, input real u, input int amplitude, input int shift);
   int  bank;
   real phase;
   adp_master(beam, bank);
@@ -182,13 +188,15 @@ task automatic adp_steering_bank(input int beam, input real u, input int amplitu
   end
   reg_write(adp_beam(beam, bank ? 16'h14 : 16'h10), 32'(shift));
   reg_write(CTL_REG_SHADOW_CTRL, 32'd1 << beam);
-  adp_swap_now(32'd1 << beam);
 endtask
 
 // Frame pulse a few cycles ahead, with the masts sending on it; returns the boundary
 task automatic adp_frame(output longint boundary);
-  longint unsigned pulse;
-  pulse = cyc_now() + 4;
+  adp_frame_at(cyc_now() + 4, boundary);
+endtask
+
+// Frame pulse in a given cycle
+task automatic adp_frame_at(input longint unsigned pulse, output longint boundary);
   mast_frames(longint'(pulse), 0, ADP_SPACING);
   while (cyc_now() < pulse) @(posedge clk);
   boundary = longint'(ts_now_model());
@@ -817,6 +825,131 @@ task automatic adp_test_regs();
   reg_write(adp_w_addr(0, 0, 0), 32'hFFFF_FFFF, RESP_SLVERR);
 endtask
 
+// Beam map with ports 0 and 1 exchanged on receive and transmit, or the identity
+function automatic logic [31:0] adp_map_word(input bit exchanged);
+  logic [31:0] word;
+  int beam;
+  word = '0;
+  for (int p = 0; p < N_BEAM; p++) begin
+    beam = (exchanged && p < 2) ? 1 - p : p;
+    word[2*p+:2] = 2'(beam);
+    word[16+2*p+:2] = 2'(beam);
+    word[8+p] = 1'b1;
+    word[24+p] = 1'b1;
+  end
+  return word;
+endfunction
+
+// One window of beam 0 with a software swap and map change of one timestamp inside its
+// interval, at offset after T0. Returns T0.
+task automatic adp_inside_round(input int offset, input bit exchanged, input int amplitude,
+                                output longint t0);
+  longint unsigned pulse;
+  longint boundary;
+  logic [63:0] ts;
+  logic [31:0] data;
+  logic [1:0] resp;
+
+  adp_shadow_bank(0, 0.25, amplitude, 15);
+  pulse = cyc_now() + 400;
+  t0 = longint'(ts_now_model()) + 400 + longint'(adp_offset());
+  ts = 64'(t0 + offset);
+  push_command(KIND_SWAP, 0, 0, ts, 32'd1, 32'd0, resp);
+  if (resp !== RESP_OKAY) $error("[%0d] adapt: swap for %0d refused", cyc_now(), ts);
+  push_command(KIND_MAP, 0, 0, ts, adp_map_word(exchanged), 32'd0, resp);
+  if (resp !== RESP_OKAY) $error("[%0d] adapt: map change for %0d refused", cyc_now(), ts);
+  reg_write(CTL_REG_INT_STAT, 32'd1 << ADP_IRQ_TRAIN_SKIP);
+  adp_frame_at(pulse, boundary);
+  if (boundary + longint'(adp_offset()) != t0)
+    $error("[%0d] adapt: boundary %0d, window planned for %0d", cyc_now(), boundary, t0);
+  adp_declare(32'd1, boundary);
+  $display("[%0d] adapt: window T0 %0d, swap and map change for tag %0d", cyc_now(), t0, ts);
+  measure($sformatf("INTERVAL_DISCARD 0 %0d", ts));
+
+  // Results in their usual cycles, the skip, and BUSY on either side of the discard
+  while (longint'(ts_now_model()) < longint'(ts) - A_LEAD - 4) @(posedge clk);
+  for (int k = 0; k < 8; k++) reg_read(adp_beam(0, ADP_TRAIN_STAT), data);
+  while (longint'(ts_now_model()) < t0 + ADP_SPACING + ADP_LEN + 100) @(posedge clk);
+  reg_read(CTL_REG_INT_STAT, data);
+  $display("[%0d] adapt: INT_STAT %08h after the window", cyc_now(), data);
+  reg_read(CTL_REG_BEAM_MAP, data);
+  adp_read_corr(0, 0);
+endtask
+
+// Commands inside a measurement interval in manual mode: a swap and a map change of one
+// timestamp in the first sequence and in the second, then immediate swaps judged on either
+// side of the cycle in which a window taken late becomes known
+task automatic adp_test_cmd_inside();
+  real power_db[4] = '{0.0, 0.0, 0.0, 0.0};
+  real u[4] = '{0.25, 0.0, 0.0, 0.0};
+  longint t0;
+  longint ready;
+  longint unsigned pulse;
+  longint boundary;
+  logic [31:0] data;
+  logic [1:0] resp;
+
+  if (N_BEAM < 2) begin
+    $error("adapt: the map change needs two beams");
+    return;
+  end
+  elem_plane_clear();
+  adp_scene(1, power_db, u, 20.0, ADP_LEVEL_DBFS);
+
+  // In the first sequence, before res_valid: BUSY clears and no result is solved
+  adp_inside_round(100, 1, 3000, t0);
+  reg_read(adp_beam(0, ADP_TRAIN_STAT), data);
+  wait_cycles(GUARD_LEN);
+
+  // In the second sequence: res_valid stands, the result is solved and BUSY waits for it
+  adp_inside_round(ADP_SPACING + 100, 0, 3500, t0);
+  reg_read(adp_beam(0, ADP_TRAIN_STAT), data);
+  adp_wait_ready(32'd1, ADP_SOLVE_TIMEOUT, ready);
+  adp_read_solved(0);
+  reg_write(CTL_REG_SHADOW_CTRL, 32'h100);
+  wait_cycles(8);
+  reg_read(adp_beam(0, ADP_TRAIN_STAT), data);
+
+  // A window taken 17 cycles before its T0, below the offset that the rule asks for. An
+  // immediate swap that applies before the interval is known leaves the window measured with
+  // it, one judged before it is known keeps now + D_MIN and discards the window, and one judged
+  // once it is known goes past the interval.
+  reg_write(adp_beam(0, ADP_TRAIN_OFFSET), 32'd20);
+  if (ctl_write_lat < 0) ctl_learn_write_lat();
+  for (int judged = 4; judged <= 10; judged++) begin
+    adp_shadow_bank(0, 0.25, 2500 + 100 * judged, 15);
+    reg_write(CTL_REG_CMD_CTRL, 32'h100 | 32'(KIND_SWAP));
+    reg_write(CTL_REG_CMD_ARG0, 32'd1);
+    pulse = cyc_now() + 200;
+    fork
+      adp_frame_at(pulse, boundary);
+      begin
+        ctl_wait_until(pulse + 64'(judged) + 2 - 64'(ctl_write_lat), "immediate swap");
+        axil_write(CTL_REG_CMD_PUSH, 32'd1, 4'hF, resp);
+      end
+    join
+    adp_declare(32'd1, boundary);
+    reg_read(CTL_REG_LAST_INS_T_LO, data);
+    $display("[%0d] adapt: immediate swap judged %0d cycles after the boundary pulse, T %0d",
+             cyc_now(), b_last_cyc - 2 - int'(pulse), data);
+
+    // Wait out the solve of a window that was measured, and discard its result
+    while (longint'(ts_now_model()) < boundary + 20 + ADP_SPACING + ADP_LEN + 200) @(posedge clk);
+    reg_read(CTL_REG_INT_STAT, data);
+    reg_write(CTL_REG_INT_STAT, 32'd1 << ADP_IRQ_TRAIN_SKIP);
+    reg_read(adp_beam(0, ADP_TRAIN_STAT), data);
+    while (longint'(ts_now_model()) < boundary + ADP_BUDGET) @(posedge clk);
+    reg_read(CTL_REG_SHADOW_STATE, data);
+    if (data[1:0] == 2'd1) begin
+      adp_read_solved(0);
+      reg_write(CTL_REG_SHADOW_CTRL, 32'h100);
+    end
+    wait_cycles(GUARD_LEN);
+  end
+  reg_write(adp_beam(0, ADP_TRAIN_OFFSET), adp_offset());
+  wait_cycles(500);
+endtask
+
 task automatic run_adapt_test(input string name, output bit found);
   found = 1;
   $display("[%0d] adapt: test %s starts", cyc_now(), name);
@@ -835,6 +968,7 @@ task automatic run_adapt_test(input string name, output bit found);
     "adapt_ram": adp_test_ram();
     "adapt_txgain": adp_test_txgain();
     "adapt_resteer": adp_test_resteer();
+    "adapt_cmd_inside": adp_test_cmd_inside();
     default: found = 0;
   endcase
 endtask

@@ -1515,7 +1515,8 @@ endtask
 // Mast pass in automatic mode on adaptive weights, every served mast sending at 0 dB element SNR,
 // optionally with one interferer
 localparam int NavAutoFrame = 16384;
-localparam int NavAutoSpacing = 4000;
+// The masts send their second sequence at the reset TRAIN_SPACING
+localparam int NavAutoSpacing = 8000;
 localparam int NavAutoFrames = 13;
 localparam int NavIrqTrainSkip = 8;
 localparam int NavIrqSlotConflict = 9;
@@ -1550,10 +1551,6 @@ task automatic nav_test_auto_pass(input real inr_db);
   if (inr_db > 0.0) elem_wave_source(0.5, 0.866, inr_db, 0.0, 0.0, 28.0e9, 0);
   elem_plane_waves(level, 0.0, 16);
   nav_write_sequences(m0);
-
-  // Send the second sequence before the new weights land, about 8,000 samples after the window
-  // at 16 elements, so that the swap does not fall inside it
-  reg_write(NAV_TRAIN_SPACING, 32'(NavAutoSpacing));
 
   // Loop gains for alpha 0.5 and beta 0.125 per frame where the fields allow
   kp = 0.5 / (real'(NavAutoFrame) / 4294967296.0);
@@ -1616,6 +1613,365 @@ task automatic nav_test_auto_pass(input real inr_db);
   wait_cycles(300);
 endtask
 
+// Measurement intervals against the scheduler's swaps
+
+// Windows the correlator takes and the generator's ready marks, seen through the design's own
+// signals, to place stimulus around the intervals. Expected values come from the checker.
+bit nav_edge_watch = 0;
+longint nav_take_cyc[N_BEAM];
+logic [63:0] nav_take_t0[N_BEAM];
+int nav_take_count[N_BEAM];
+longint nav_ready_cyc[N_BEAM];
+int nav_ready_count[N_BEAM];
+
+`ifndef LSBF_NETLIST
+always @(posedge clk) begin
+  int b;
+  if (nav_edge_watch && rst_n && u_log.cyc > 0) begin
+    if (u_dut.u_correlator.treq_valid === 1'b1 && u_dut.u_correlator.treq_ready === 1'b1) begin
+      b = int'(u_dut.u_correlator.treq_beam);
+      if (b < N_BEAM) begin
+        nav_take_cyc[b] = longint'(u_log.cyc) - 1;
+        nav_take_t0[b]  = u_dut.u_correlator.treq_start;
+        nav_take_count[b]++;
+      end
+    end
+    for (b = 0; b < N_BEAM; b++)
+    if (u_dut.gen_ready[b] === 1'b1) begin
+      nav_ready_cyc[b] = longint'(u_log.cyc) - 1;
+      nav_ready_count[b]++;
+    end
+  end
+end
+`else
+// Stop a test that needs the correlator's and generator's signals, which a netlist does not keep
+always @(posedge clk) begin
+  if (nav_edge_watch)
+    $fatal(1, "the interval tests read signals inside the design and cannot run on a netlist");
+end
+`endif
+
+localparam int NavEdgeOffset = 1000;
+localparam int NavEdgeLen = 256;
+localparam int NavEdgeTail = 14;
+localparam int NavEdgeSweep = 5;
+localparam int NavEdgeMarkLead = 2;
+localparam int NavEdgeResteerFrame = 16400;
+
+// Cycle in which now reads a tag, with no timestamp load in between
+function automatic longint nav_cycle_of(input longint tag);
+  return longint'(cyc_now()) + tag - longint'(ts_now_model());
+endfunction
+
+function automatic longint nav_now_of(input longint cycle);
+  return longint'(ts_now_model()) - (longint'(cyc_now()) - cycle);
+endfunction
+
+// Automatic mode with every mast in slot 0, so only the AHEAD beam 0 trains
+task automatic nav_edge_bringup(input int frame_len, input real speed, input real start_m,
+                                input logic [31:0] ho_cfg, input int frames);
+  nav_start();
+  expect_outputs_per_valid(0);
+  max_cycles = cyc_now() + 64'(frame_len) * 64'(frames + 3);
+  elem_plane_clear();
+  elem_plane_waves(-12.0, 0.0, 16);
+  for (int b = 0; b < N_BEAM; b++) reg_write(beam_addr(b, 16'h1C), 32'(NavEdgeOffset));
+  for (int b = 0; b < N_BEAM; b++) begin
+    nav_take_count[b]  = 0;
+    nav_ready_count[b] = 0;
+  end
+  nav_edge_watch = 1;
+  nav_auto_bringup(3, speed, start_m, frame_len, ho_cfg, 4'hF, 1);
+endtask
+
+// Wait for beam 0's next window and return its T0
+task automatic nav_edge_next_window(output longint t0);
+  int count;
+  count = nav_take_count[0];
+  while (nav_take_count[0] == count) @(posedge clk);
+  t0 = longint'(nav_take_t0[0]);
+endtask
+
+// Software marks beam 0's shadow ready so that the scheduler's immediate swap is judged with
+// now + D_MIN at offset from the first tag (start) or the last tag (end) of the next interval
+task automatic nav_edge_software_trial(input bit at_end, input int offset, input int spacing);
+  longint t0;
+  longint tag;
+  longint mark;
+  int bank;
+  logic [1:0] resp;
+  nav_edge_next_window(t0);
+  tag = at_end ? t0 + longint'(spacing + NavEdgeLen + NavEdgeTail) : t0;
+  tx_wait_free(0, bank);
+  for (int e = 0; e < N_ELEM; e++)
+    axil_write(coef_addr(bank, 0, e, 0), 32'h0_2000 + 32'(64 * e + 4 * offset + 1024 * at_end),
+               4'hF, resp);
+  mark = nav_cycle_of(tag + longint'(offset) - longint'(D_MIN)) - longint'(NavEdgeMarkLead);
+  ctl_wr_at(ADDR_SHADOW_CTRL, 32'd1, 64'(mark), "ready mark");
+  $display("[%0d] nav: beam 0 window T0 %0d, software ready mark in cycle %0d aimed at %s %0d",
+           cyc_now(), t0, mark, at_end ? "end" : "start", offset);
+endtask
+
+// Immediate swaps of shadows that software marks ready around both ends of an interval
+task automatic nav_test_interval_software();
+  localparam int Frame = 12000;
+  localparam int Spacing = 2000;
+  localparam int Sweep = 3;
+  if (N_BEAM < 3) begin
+    nav_fail("automatic mode needs three beams");
+    return;
+  end
+  reg_write(NAV_TRAIN_SPACING, 32'(Spacing));
+  nav_edge_bringup(Frame, 350.0 / 3.6, 250.0, 32'h2000_0001, 4 * Sweep + 4);
+  for (int end_sel = 0; end_sel < 2; end_sel++)
+    for (int k = -Sweep; k <= Sweep; k++) nav_edge_software_trial(end_sel == 1, k, Spacing);
+  wait_cycles(Frame);
+  measure("INTERVAL_EDGES software start -2 2");
+  measure("INTERVAL_EDGES software end -2 2");
+endtask
+
+// Immediate swaps of training results made ready around the end of their own window's
+// interval, by the spacing of the second sequence. A training result is ready only after its
+// window was taken, and it keeps BUSY set until its swap, so no later window of the beam is
+// taken before it and a training result never meets the start of an interval. The samples from
+// T0 to the ready mark drift from frame to frame, so each frame aims at an offset not yet
+// reached with the drift of the frames before.
+task automatic nav_test_interval_training();
+  localparam int Frame = 16384;
+  localparam int Frames = 16;
+  longint t0;
+  longint lead;
+  longint last_lead;
+  longint guess;
+  int count;
+  int spacing;
+  int used;
+  int reached;
+  int aim;
+  bit hit[5];
+  if (N_BEAM < 3) begin
+    nav_fail("automatic mode needs three beams");
+    return;
+  end
+  used = 2000;
+  reg_write(NAV_TRAIN_SPACING, 32'(used));
+  nav_edge_bringup(Frame, 350.0 / 3.6, 250.0, 32'h2000_0001, Frames + 4);
+  last_lead = -1;
+  foreach (hit[i]) hit[i] = 0;
+  for (int f = 0; f < Frames; f++) begin
+    count = nav_ready_count[0];
+    nav_edge_next_window(t0);
+    spacing = used;
+    while (nav_ready_count[0] == count) @(posedge clk);
+    lead = nav_now_of(nav_ready_cyc[0]) - t0;
+    reached = int'(lead) + NavEdgeMarkLead + D_MIN - spacing - NavEdgeLen - NavEdgeTail;
+    if (reached >= -2 && reached <= 2) hit[reached+2] = 1;
+
+    // Next offset to aim at, from the lead this frame and its drift
+    aim = 99;
+    foreach (hit[i]) if (!hit[i] && aim == 99) aim = i - 2;
+    if (aim == 99) break;
+    guess = lead;
+    if (last_lead >= 0 && lead - last_lead <= 8 && last_lead - lead <= 8)
+      guess = lead + (lead - last_lead);
+    last_lead = lead;
+    used = int'(guess) + NavEdgeMarkLead + D_MIN - NavEdgeLen - NavEdgeTail - aim;
+    $display("[%0d] nav: beam 0 window T0 %0d ready %0d later at %0d, TRAIN_SPACING %0d for %0d",
+             cyc_now(), t0, lead, reached, used, aim);
+    reg_write(NAV_TRAIN_SPACING, 32'(used));
+  end
+  wait_cycles(Frame);
+  measure("INTERVAL_EDGES training end -2 2");
+endtask
+
+// Immediate swaps of re-steered shadows made ready around both ends of a short interval. A
+// beam re-steers at every geo_valid near closest approach, and the re-steer of the geo_valid
+// before a boundary is made ready after that boundary's window is taken, because BUSY stops
+// later ones until the window's result is used.
+task automatic nav_test_interval_resteer();
+  localparam int Geo = NAV_GEO_PERIOD;
+  logic [31:0] pos;
+  logic [31:0] vel;
+  logic [31:0] ts;
+  logic [31:0] frame_next;
+  longint geo_tag;
+  longint boundary;
+  longint last_geo;
+  longint tag;
+  longint t0;
+  longint delay_term;
+  int delta;
+  int offset;
+  int run;
+  if (N_BEAM < 3) begin
+    nav_fail("automatic mode needs three beams");
+    return;
+  end
+
+  // Windows of one sample and the shortest spacing, an interval of L + 64 + 15 tags
+  reg_write(NAV_TRAIN_SPACING, 32'd0);
+  reg_write(beam_addr(0, 16'h20), 32'h0004_8001);
+  nav_edge_bringup(NavEdgeResteerFrame, 256.0, 300.0 - 0.06, 32'h2001_0001, 4 * NavEdgeSweep + 6);
+  nav_write_mast(3, 300.0, 2.5, 0.0, 1.0, 0, 3, 1);
+
+  // The first window gives the predictor's delay term of T0
+  nav_edge_next_window(t0);
+  nav_read(ADDR_FRAME_NEXT_LO, frame_next);
+  boundary = longint'(ts_now_model());
+  boundary[31:0] = frame_next;
+  delay_term = t0 - (boundary - NavEdgeResteerFrame) - NavEdgeOffset;
+
+  // Ticks every 400 cycles, geo_valid L_GEO after each
+  nav_read_pred(pos, vel, ts);
+  geo_tag = longint'(ts_now_model());
+  geo_tag[31:0] = ts;
+  if (geo_tag > longint'(ts_now_model())) geo_tag -= 64'h1_0000_0000;
+  geo_tag += 158 + N_BEAM;
+  delta = int'((boundary - geo_tag) % Geo);
+  if (delta < 4) delta += Geo;
+  $display("[%0d] nav: next boundary %0d, %0d cycles after a geo_valid, delay term %0d", cyc_now(),
+           boundary, delta, delay_term);
+
+  // Bring the boundaries 70 cycles after a geo_valid with one frame of another length
+  if (delta < 40 || delta > 110) begin
+    reg_write(ADDR_FRAME_LEN, 32'(NavEdgeResteerFrame - ((delta - 70 + Geo) % Geo)));
+    while (longint'(ts_now_model()) < boundary + 8) @(posedge clk);
+    reg_write(ADDR_FRAME_LEN, 32'(NavEdgeResteerFrame));
+    boundary += NavEdgeResteerFrame - ((delta - 70 + Geo) % Geo);
+    delta = 70;
+  end
+
+  // The re-steer requested two cycles after the geo_valid runs from the second cycle after it
+  run = 2 * N_ELEM * N_TAP + N_ELEM + 110;
+  for (int end_sel = 0; end_sel < 2; end_sel++)
+    for (int k = -NavEdgeSweep; k <= NavEdgeSweep; k++) begin
+      while (longint'(ts_now_model()) < boundary + 100) @(posedge clk);
+      boundary += NavEdgeResteerFrame;
+      last_geo = boundary - longint'(delta);
+      tag = last_geo + 4 + run + NavEdgeMarkLead + D_MIN - k;
+      if (end_sel == 1) tag -= 64 + 1 + NavEdgeTail;
+      offset = int'(tag - boundary - delay_term);
+      reg_write(beam_addr(0, 16'h1C), 32'(offset));
+      $display("[%0d] nav: boundary %0d, re-steer from the geo_valid at %0d, offset %0d for %s %0d",
+               cyc_now(), boundary, last_geo, offset, end_sel ? "end" : "start", k);
+    end
+  while (longint'(ts_now_model()) < boundary + 12000) @(posedge clk);
+  measure("INTERVAL_EDGES resteer start -2 2");
+  measure("INTERVAL_EDGES resteer end -2 2");
+endtask
+
+// Load the timestamp at a frame pulse, so that the pulse's boundary reads a given tag and the
+// next boundary follows a frame later
+task automatic nav_edge_load(input logic [63:0] tag);
+  reg_write(ADDR_TS_LOAD_LO, tag[31:0]);
+  reg_write(ADDR_TS_LOAD_HI, tag[63:32]);
+  reg_write(ADDR_CMD, 32'd1);
+  wait_cycles(4);
+  pulse_frame_sync();
+  wait_cycles(D_LOAD + 4);
+  $display("[%0d] nav: timestamp loaded, now %0d", cyc_now(), ts_now_model());
+endtask
+
+// The tracker's prediction-only loads at a multiple of 2^18 against beam 0's interval: moved
+// past a window known three cycles after the multiple, and applied inside one taken after it,
+// which discards the window. Timestamp loads bring the multiples next to the windows.
+task automatic nav_test_interval_tracker();
+  localparam int Frame = 16384;
+  localparam longint Period = 64'd1 << 18;
+  if (N_BEAM < 3) begin
+    nav_fail("automatic mode needs three beams");
+    return;
+  end
+  nav_edge_bringup(Frame, 350.0 / 3.6, 250.0, 32'h2F00_0001, 10);
+  wait_cycles(2 * Frame);
+
+  // A boundary 2000 samples before the multiple, its window known before the multiple
+  nav_edge_load(64'(Period - 2000 - Frame));
+  while (longint'(ts_now_model()) < Period + 12000) @(posedge clk);
+
+  // A boundary 1000 samples after the next multiple, its window taken after it
+  nav_edge_load(64'(2 * Period + 1000 - Frame));
+  while (longint'(ts_now_model()) < 2 * Period + 1000 + 12000) @(posedge clk);
+  measure($sformatf("INTERVAL_TRACKER 0 %0d", Period + 4096));
+  measure($sformatf("INTERVAL_DISCARD 0 %0d", 2 * Period + 4096));
+endtask
+
+// A frame-boundary swap inside a window's interval: windows that cross the next boundary break
+// the frame rule, and a shadow made ready by software while a handover is queued is swapped on
+// the handover's boundary, inside the interval of its beam's window, which is discarded
+task automatic nav_test_interval_rule();
+  localparam int Frame = 16384;
+  localparam int Late = 9000;
+  logic [31:0] status;
+  logic [31:0] state;
+  logic [31:0] stat;
+  logic [31:0] frame_next;
+  logic [31:0] map_before;
+  longint boundary;
+  int late_beam;
+  int spare;
+  int bank;
+  logic [1:0] resp;
+  if (N_BEAM < 3) begin
+    nav_fail("automatic mode needs three beams");
+    return;
+  end
+  nav_start();
+  expect_outputs_per_valid(0);
+  max_cycles = cyc_now() + 64'(Frame) * 64'(9);
+  elem_plane_clear();
+  elem_plane_waves(-12.0, 0.0, 16);
+
+  // Beam 1 trains a frame after the others, so some window crosses every boundary
+  for (int b = 0; b < N_BEAM; b++) nav_take_count[b] = 0;
+  nav_edge_watch = 1;
+  tx_modem_random(100, 14);
+  nav_auto_bringup(3, 480.0, 300.0 - 0.005, Frame, 32'h0F20_0001, 4'hF, 0, 1);
+  for (int b = 0; b < N_BEAM; b++) reg_write(beam_addr(b, 16'h1C), 32'(b == 1 ? 1000 : Late));
+  nav_read(ADDR_BEAM_MAP, map_before);
+  spare = int'(map_before[5:4]);
+  while (nav_take_count[1] == 0) @(posedge clk);
+  reg_write(beam_addr(1, 16'h1C), 32'(Late));
+
+  // Wait for the handover to be queued, then pick a beam whose window crosses its boundary
+  status = '0;
+  for (int k = 0; k < 2000 && !status[28]; k++) begin
+    nav_read(NAV_HO_STATUS, status);
+    if (!status[28]) wait_cycles(50);
+  end
+  if (!status[28]) begin
+    nav_fail($sformatf("no handover queued, HO_STATUS %08h", status));
+    return;
+  end
+  nav_read(ADDR_FRAME_NEXT_LO, frame_next);
+  boundary = longint'(ts_now_model());
+  boundary[31:0] = frame_next;
+  nav_read(ADDR_SHADOW_STATE, state);
+  late_beam = -1;
+  for (int b = 0; b < N_BEAM; b++) begin
+    reg_read(beam_addr(b, 16'h30), stat);
+    if (late_beam < 0 && b != spare && stat[11] && state[2*b+:2] == 2'd0) late_beam = b;
+  end
+  $display("[%0d] nav: handover queued for %0d, HO_STATUS %08h, beam %0d has a window across it",
+           cyc_now(), boundary, status, late_beam);
+  if (late_beam < 0) begin
+    nav_fail("no beam with a window across the handover's boundary and a free shadow");
+    return;
+  end
+  tx_wait_free(late_beam, bank);
+  for (int e = 0; e < N_ELEM; e++)
+    axil_write(coef_addr(bank, late_beam, e, 0), 32'h0_2800 + 32'(16 * e), 4'hF, resp);
+  axil_write(ADDR_SHADOW_CTRL, 32'd1 << late_beam, 4'hF, resp);
+  if (longint'(ts_now_model()) + 64 > boundary)
+    nav_fail("the ready mark came too close to the boundary");
+  while (longint'(ts_now_model()) < boundary + 2000) @(posedge clk);
+  nav_read(NAV_HO_STATUS, status);
+  $display("[%0d] nav: HO_STATUS %08h after the boundary", cyc_now(), status);
+  measure($sformatf("HANDOVER_SWAP %0d %0d", late_beam, boundary));
+  measure($sformatf("INTERVAL_DISCARD %0d %0d", late_beam, boundary));
+  while (longint'(ts_now_model()) < boundary + 12000) @(posedge clk);
+endtask
+
 task automatic run_nav_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -1636,6 +1992,11 @@ task automatic run_nav_test(input string name, output bit found);
     "nav_mast_pass_long": nav_test_mast_pass(2000000, 400000, 6, 0);
     "nav_auto_pass": nav_test_auto_pass(0.0);
     "nav_auto_interferer": nav_test_auto_pass(20.0);
+    "nav_interval_software": nav_test_interval_software();
+    "nav_interval_training": nav_test_interval_training();
+    "nav_interval_resteer": nav_test_interval_resteer();
+    "nav_interval_rule": nav_test_interval_rule();
+    "nav_interval_tracker": nav_test_interval_tracker();
     default: found = 0;
   endcase
   nav_stream_on = 0;
