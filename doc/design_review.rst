@@ -302,8 +302,11 @@ known issues.
        and the true carrier phase, and both SINRs are taken with the true
        covariance. Every scenario prints its loss against the clairvoyant
        optimum.
-     - Not built (known issues). Planned: the 200 SINR scenarios against
-       that reference, with the new scenario kinds
+     - Reference built (``make sinr``, ``make sinr-full``): a top-level
+       bench reads the raw rows, ``h`` and the weights back, and the
+       reference forms the signal-free rows from the channel model. The
+       lane that it judges is not rebuilt yet, so most scenarios miss
+       (known issues)
    * - 29
      - Moving a timestamped swap to the end of a measurement interval split
        it from the beam-map change of the same timestamp by up to 8,270
@@ -314,7 +317,9 @@ known issues.
        swap gets the interval's end at insertion, and a software command
        inside an interval applies on time while the lane discards that
        frame's measurement as a counted skip.
-     - Not built (known issues). Planned: a swap and a map change of one
-       timestamp inside an interval applying together on time with the
-       skip counted, and immediate swaps made ready in each cycle around
-       the interval's ends landing outside it
+     - Built. ``adapt_cmd_inside`` (a swap and a map change of one
+       timestamp inside each sequence apply together on time, and the
+       window is discarded as a skip), ``nav_interval_software``,
+       ``nav_interval_training`` and ``nav_interval_resteer`` (immediate
+       swaps made ready around both ends of an interval land outside it),
+       ``nav_interval_rule`` and ``nav_interval_tracker``

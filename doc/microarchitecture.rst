@@ -353,6 +353,22 @@ Apply and cancel
    * - ``ctl_free``
      - sequencer, beam state
      - ready and queued shadows go free, two cycles after ``ctl_rst_start``
+   * - ``iv_known[N_BEAM]``
+     - correlator, sequencer and tracker
+     - the beam's measurement interval is known, from six cycles after its
+       window was taken until the window closes
+   * - ``iv_before``, ``iv_last``, ``iv_after``
+     - correlator, sequencer and tracker
+     - the tags ``T0 - 1``, ``T0 + SP + L + 14`` and ``T0 + SP + L + 15``
+       of the interval, 64 bits per beam each
+   * - ``apply_hit[N_BEAM]``
+     - sequencer, correlator
+     - a swap or NCO load of the beam applied in this cycle lies inside the
+       interval known in the cycle before
+   * - ``load_soon``, ``load_done``
+     - time base, correlator
+     - a timestamp load is one cycle ahead, or has just completed, so the
+       correlator forgets every interval known before it
 
 Every apply signal and ``ctl_free`` leaves a register of the sequencer. The
 sequencer decides the applies of cycle ``x`` in cycle ``x - 1``, from the
