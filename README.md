@@ -11,12 +11,15 @@ the latency never moves.
 This is release 1.0 with its unit boundaries reworked for the whole-design
 clock: signals between units leave registers, results pass between units
 through addressed read ports, and timed commands carry the epoch of the time
-base they were planned on. The stitched default build meets 400 MHz in
-synthesis, and every top-level unit is laid out and proved equal to its RTL.
-Every feature below is built and verified at the block's ports. The known
-issues document in `doc/` names every target that the design still misses
-and every weakness, among them the adaptive weights' partial cancellation of
-the mast, whose own training sequence is still in the snapshots.
+base they were planned on. Immediate swaps and the tracker's loads stay out
+of each beam's training measurement, and a timed command inside one
+discards that window. Before that last change, the stitched default build
+met 400 MHz in synthesis, and every top-level unit was laid out and proved
+equal to its RTL. Every feature below is built and verified at the block's
+ports. The known issues document in `doc/` names every target that the
+design still misses and every weakness, among them the adaptive weights'
+partial cancellation of the mast, whose own training sequence is still in
+the snapshots, so the output SINR target is missed.
 
 ```
  s_elem[16] -> ingest -> skew -> combiner -> rotator -> beam map -> m_beam[4]
@@ -69,7 +72,7 @@ arithmetic, and the register header for software is `lsbf_regs.h`.
 | `make -k -j$(nproc) lint test elab coverage formal mutants` | the test command, run by `.ci/run`: lint of three builds, the model's own tests, the unit testbenches, 24 of the SINR scenarios, every top-level test against the reference model, structural checks, line and branch coverage with the cover points, the formal proofs, and every row of the fault table, all on make's job slots |
 | `make test TESTS="name ..."` | selected top-level tests (a name, or name:seed for one entry), with the model's tests, the unit benches and the SINR subset in the same pool |
 | `make units` | every case of the unit testbenches of the solver, correlator, generator, spreader, geometry predictor, scheduler and tracker, in one pool (`python3 dv/units.py --bench corr` runs one bench) |
-| `make sinr-full` | all 200 SINR scenarios against a float64 MVDR, outside CI |
+| `make sinr-full` | all 200 SINR scenarios of the top level against a float64 MVDR of signal-free rows, outside CI |
 | `make test-long` | the largest builds and the 5 ms residual-frequency run, outside CI |
 | `make synth` | synthesis of the default build for ASAP7 at 400 MHz, unit by unit, and timing of the stitched netlist with a summary per unit (`SYNTH_JOBS=2` runs two units at once) |
 | `make synth-unit UNIT=lsbf_correlator` | synthesis of one unit on its own with the unit constraints |
@@ -95,8 +98,8 @@ page in `tools/`.
 | Last training sample to the fourth shadow ready, default build | 12,800 cycles or fewer | 8,949 cycles | `make test` (`adapt_train`) |
 | The same at `N_ELEM` 32 | 12,800 cycles or fewer | 11,589 cycles | `make test` (`adapt_train` with `N_ELEM=32`) |
 | Solver alone, four beams, first result request to last result | | 4,382 (N=4), 7,764 (N=16), 7,558 (N=23), 10,380 (N=32) cycles | `make units` (solver `interleave`) |
-| Output SINR against a float64 MVDR on the same snapshots and loading | within 0.5 dB on 95% of 200 scenarios | 200 of 200, largest difference 0.002 dB | `make sinr-full` (CI runs 24 with `make sinr`) |
-| Clock, ASAP7 slow corner, default build, ideal clocks, stitched netlist with wires estimated over the whole design | 400 MHz | met: worst setup slack +13.6 ps, none of 589,123 endpoints failing (the first release: -543.8 ps, 2,953 endpoints) | `make synth` |
+| Output SINR against a float64 MVDR of signal-free rows (raw rows read back less the mast at its true delay and carrier phase), both on the true covariance | within 0.5 dB on 95% of 200 scenarios | missed: 8 of 200; loss against the clairvoyant optimum 10.9 dB mean and 30.1 dB worst (reference 0.87 dB and 7.4 dB) | `make sinr-full` (CI runs 24 with `make sinr`, 3 within 0.5 dB, the misses listed as known failures) |
+| Clock, ASAP7 slow corner, default build, ideal clocks, stitched netlist with wires estimated over the whole design, on the RTL before the measurement-interval rule | 400 MHz | met: worst setup slack +13.6 ps, none of 589,123 endpoints failing (the first release: -543.8 ps, 2,953 endpoints) | `make synth` |
 | Size, default build | | 3,317,787 cells, 584,892 registers, 535,401 um2 (the stitched netlist) | `make synth` |
 | Layout of each top-level unit on its own, ASAP7, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 21 of 21 units: every net routed, no DRC violation, worst setup slack +367.7 ps (sequencer, WC), worst hold slack +11.8 ps (manual window timer, WC); the adaptive-loop registers at the ordinary density of 50% | `make pnr` |
 | Equivalence of each routed unit with its RTL at the layout's sizes | proved | 21 of 21 proved equal (reads past an array's end are left unknown in the reference, see the known issues) | `make pnr` |
@@ -104,6 +107,11 @@ page in `tools/`.
 | Line and branch coverage of the RTL, each point once in the source over the builds of the run | 90% of lines and 90% of branches, every cover point of the verification plan hit | 98.9% of lines and 97.8% of branches; 95.6% and 94.7% counted in each instance of the default build; 26 of 26 cover points hit | `make coverage` |
 | Deliberate one-line faults | 30 drawn across the units, and two in each file that a later change touched | 136 rows: 101 caught by their recorded test, 22 proved equivalent, 9 whose line is gone, 2 waived and 2 that survive (known issues) | `make mutants` |
 | Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 39.86 Hz rms over 905 points in the default build (frames of 1 ms, 5 ms window at closest approach, seed 351, the mast sending its training sequences at 0 dB); 17.67 Hz rms in the reduced build (4 elements, 3 beams, 1 tap, frames of 80,000 samples, 24 frames before the window) | `make test` (`nav_mast_pass`), `make test-long` (`nav_mast_pass_long`) |
+
+The rows of synthesis, size, layout, equivalence and the gate level were
+measured on the RTL before the measurement-interval rule, which changed the
+correlator, the sequencer, the tracker and the top level, and have not been
+measured again since.
 
 `make pnr` lays out each top-level unit on its own from one configuration
 and one set of unit constraints (`syn/`), with every port at 250 ps maximum
