@@ -413,6 +413,26 @@ from ``LAST_INS_NOW`` and the scheduler's judgement from the tag at which
 tracker one cycle later and software two cycles later. Any other order of
 the three sources fails it.
 
+Measurement interval tests
+--------------------------
+
+``adapt_cmd_inside`` pushes a swap and a map change of one timestamp into
+the first and then the second sequence of a manual window. Both apply on
+that sample, and the window is discarded as a skip. The immediate swaps
+around the interval's start are judged in the cycles where a window taken
+late becomes known. ``nav_interval_software``, ``nav_interval_training``
+and ``nav_interval_resteer`` make shadows ready by software, training and
+re-steer so that ``now + D_MIN`` of the swap's judgement falls from three
+before to three after each end of an interval (training at the end only,
+because its own window's busy mark blocks the next one), and every swap
+must land outside at the model's timestamp. ``nav_interval_rule`` breaks
+the configuration rule with a window that crosses the next boundary, so
+the handover's swap on the boundary discards it while map and swap apply
+together. ``nav_interval_tracker`` has a prediction-only load moved past a
+known interval and another, planned before its window was known, discard
+it. ``nav_auto_pass`` and ``nav_auto_interferer`` run at the reset
+``TRAIN_SPACING``.
+
 Unit boundary tests
 -------------------
 
@@ -513,12 +533,25 @@ Unit testbenches
 
 The hardest units have testbenches of their own (``make units``), each
 checked against an independent float64 or bit-exact reference written from
-the interface specification. The solver's testbench also runs the 200 SINR
-scenarios of ``dv/solver/scenarios.py``: up to three interferers at up to
-30 dB INR, element SNR from -5 to 20 dB, a dead element, a 40 dB saturating
-interferer, an end-fire mast at 26 GHz with broadside interferers and
-fractional arrival delays, each compared with NumPy's MVDR on the same
-snapshots and loading.
+the interface specification. ``dv/solver/scenarios.py`` draws 200 SINR
+scenarios: up to three interferers at up to 30 dB INR, element SNR from -5
+to 20 dB, a dead element, a 40 dB saturating interferer, an end-fire mast
+at 26 GHz with broadside interferers, fractional arrival delays, a mast
+alone at -5 to 20 dB, a first window half a sample off its prediction and
+carrier offsets up to 200 kHz.
+
+The SINR bench (``dv/sinr``, ``make sinr`` and ``make sinr-full``) runs
+these scenarios through the whole block, up to four beams a run in manual
+mode. It writes the element samples from the channel model, lets one
+window train each beam, and reads back the raw snapshot rows, ``h``, the
+weights and the statuses. The rows and ``h`` must match the bench's own
+bit-exact capture. The reference forms the signal-free rows in float64
+from the raw rows less the mast at its true arrival delay and carrier
+phase, loads them as the specification loads the raw rows, and solves.
+Both the design's and the reference's weights are judged on the channel
+model's true covariances, and each scenario prints its loss against the
+clairvoyant MVDR. A scenario listed in ``dv/sinr/known.txt`` that misses
+0.5 dB is a known failure, and an unlisted miss fails the run.
 
 Each bench lists its cases in a file beside it (``corr.list``,
 ``gen.list``, ``geo.list``, ``tx.list``, ``solver.list``, ``ho.list``,
