@@ -533,11 +533,13 @@ Unit testbenches
 
 The hardest units have testbenches of their own (``make units``), each
 checked against an independent float64 or bit-exact reference written from
-the interface specification. ``dv/solver/scenarios.py`` draws 200 SINR
+the interface specification. ``dv/solver/scenarios.py`` draws the 200 SINR
 scenarios: up to three interferers at up to 30 dB INR, element SNR from -5
 to 20 dB, a dead element, a 40 dB saturating interferer, an end-fire mast
-at 26 GHz with broadside interferers, fractional arrival delays, a mast
-alone at -5 to 20 dB, a first window half a sample off its prediction and
+at 26 GHz with broadside interferers and fractional arrival delays. The
+SINR bench's channel model (``dv/sinr/scene.py``) turns some of the random
+ones into a mast alone at -5 to 20 dB with fractional arrivals of 0, 0.25
+and 0.5 samples, a first window half a sample off its prediction, and
 carrier offsets up to 200 kHz.
 
 The SINR bench (``dv/sinr``, ``make sinr`` and ``make sinr-full``) runs
