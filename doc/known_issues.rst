@@ -120,22 +120,25 @@ Targets with little margin
    * - Residual frequency error
      - The default build (``nav_mast_pass_long``, outside CI, frames of
        1 ms, 5 ms window centred on the closest approach, seed 351)
-       measures 39.86 Hz rms over 905 points against the 50 Hz target, a
-       single seed. The release before the unit boundary rework measured
-       575.23 Hz on the same test, and the cause of the change was not
-       looked for. The adaptive beams still partly cancel the mast (see
+       measures 11.46 Hz rms over 905 points against the 50 Hz target, a
+       single seed. Before the measurement-interval rule it measured
+       39.86 Hz, and the release before the unit boundary rework 575.23 Hz,
+       and the cause of that first change was not looked for. Runs on
+       three seeds are not made yet. The adaptive beams still partly cancel the mast (see
        White-noise gain of the adaptive beams), which widens the scatter
        of the measured phases. The reduced build in
        CI (``nav_mast_pass``, four elements, frames of 80,000 samples) now
        receives the mast's sequences at 0 dB element SNR and, with 24
-       frames before the window, measures 17.67 Hz rms over 73 points
-       (17.67 Hz recomputed). Over seeds 312 to 317 it measured 12.9 Hz
-       to 26.8 Hz, where twelve frames gave 13.7 Hz to 61.1 Hz over seeds
-       312 to 318, two of them above the target. Both use an exact
+       frames before the window, measures 14.68 Hz rms over 73 points
+       (14.67 Hz recomputed, seed 312), and 17.67 Hz before the
+       measurement-interval rule. Over seeds 312 to 317 it measured 12.9 Hz
+       to 26.8 Hz before that rule, where twelve frames gave 13.7 Hz to
+       61.1 Hz over seeds 312 to 318, two of them above the target. Both use an exact
        mast table, so neither includes a navigation position error. The same
        short pass at the default build, with a measurement every
-       80,000 samples, gave 101.9 Hz rms (a single run outside the lists):
-       there the weights of each training land about 8,100 samples after the
+       80,000 samples, gave 101.9 Hz rms before the measurement-interval
+       rule (a single run outside the lists, not repeated since): there the
+       weights of each training landed about 8,100 samples after the
        window, inside the second sequence at the reset ``TRAIN_SPACING``, and
        the two-sequence residuals scattered by about 340 Hz rms against about
        125 Hz expected from the noise alone.
