@@ -468,6 +468,17 @@ def check(args):
     for row in open_rows:
         print(f"mutants: {row['id']} has no verdict ({row['result']}), run make mutants-find")
         code = 1
+
+    # Count the verdicts that this run confirmed
+    confirmed = {"killed": 0, "proof": 0, "gone": 0}
+    for result in results:
+        if result.get("passed") is True:
+            kind = {"mutant": "killed", "proof": "proof"}.get(result["case"].bench, "gone")
+            confirmed[kind] += 1
+    print(f"mutants: {len(rows)} rows: {confirmed['killed']} caught again, {confirmed['proof']} proved "
+          f"equivalent again, {confirmed['gone']} lines still gone, {len(waived)} waived, "
+          f"{len(survivors)} known survivors, {len(cases) - sum(confirmed.values())} rechecks failed, "
+          f"{len(open_rows)} without a verdict", flush=True)
     return code
 
 
