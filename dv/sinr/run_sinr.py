@@ -4,7 +4,6 @@
 import argparse
 import os
 import re
-import shlex
 import subprocess
 import sys
 import time
@@ -428,17 +427,6 @@ def run_batch(batch, args, built, command):
     return folder, out, code, time.time() - started
 
 
-def sim_command(args):
-    if args.sim:
-        return shlex.split(args.sim)
-    with open(os.path.join(ROOT, "tools", "tools.mk")) as handle:
-        for line in handle:
-            match = re.match(r"^\s*SIM_RUN\s*\??=\s*(.+?)\s*$", line)
-            if match:
-                return shlex.split(match.group(1))
-    raise SystemExit("sinr: no SIM_RUN in the tools make include")
-
-
 def prepare(args):
     """Build the selected scenarios and group them into runs."""
     os.makedirs(args.build, exist_ok=True)
@@ -459,7 +447,7 @@ def prepare(args):
 
 def cases(args, plan):
     """One pool case per run. Each judges its own beams and records them for the report."""
-    command = sim_command(args)
+    command = base.sim_command(args)
     made = []
     for batch in plan["batches"]:
         names = ",".join(str(scn["index"]) for scn in batch)
