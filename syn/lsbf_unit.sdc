@@ -6,6 +6,3 @@ source [file join [file dirname [info script]] lsbf_pnr.sdc]
 # for area, so products and wide sums come out just fast enough. A setup margin
 # of 300 ps keeps room for clock skew and for the buffering that placement adds.
 set_clock_uncertainty -setup 300 [get_clocks clk]
-
-# The reset net has no buffer tree until placement
-set_false_path -from [get_ports rst_n]
