@@ -14,6 +14,7 @@ ESTIMATE = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area 
                       r"the clock of (\d+) ps is (met|missed) (?:with|by) (-?[0-9.]+) ps")
 UNIT = re.compile(r"synth: unit (\S+) module (\S+)")
 ENDPOINT = re.compile(r"Endpoint (\S+), slack (-?[0-9.]+), from (\S+)")
+NO_RESET = re.compile(r"^synth: paths not from rst_n\nworst slack (-?[0-9.]+)\ntns (-?[0-9.]+)\n", re.M)
 OWN_LINES = (
     r"synth: reading \d+ cell libraries and \d+ macro libraries",
     r"synth: reading \d+ sources, top \S+ .*",
@@ -22,6 +23,7 @@ OWN_LINES = (
     r"synth: results",
     r"synth: endpoints",
     r"synth: critical paths",
+    r"synth: paths not from rst_n",
     r"synth: done",
     UNIT.pattern,
 )
@@ -163,6 +165,18 @@ def stitched(folder):
         print(f"synth: failing {worst_slack:>8.1f} ps {count:>4} endpoints  {start} -> {end}")
     for run in figures.values():
         show_arrays(run)
+
+    # Give the paths that do not start at the reset port apart
+    no_reset = NO_RESET.search(text)
+    if not no_reset:
+        raise ValueError(f"{timing_path}: no timing of the paths not from rst_n")
+    no_reset_path = re.search(r"^Startpoint ([^\s,]+).*?^\s+\S+\s+arrival at (\S+)",
+                              text.split("synth: paths not from rst_n", 1)[1], re.M | re.S)
+    if not no_reset_path:
+        raise ValueError(f"{timing_path}: no critical path of the paths not from rst_n")
+    print(f"synth: paths not from rst_n: worst setup slack {float(no_reset.group(1)):+.1f} ps, "
+          f"total negative slack {float(no_reset.group(2)):.1f} ps, "
+          f"{no_reset_path.group(1)} -> {no_reset_path.group(2)}")
 
     if float(worst) < 0:
         print("synth: FAILED, the stitched netlist misses the clock with ideal clocks")

@@ -68,4 +68,12 @@ report_checks -path_delay max -group_path_count 10000000 -format end -digits 1
 puts "synth: critical paths"
 report_checks -path_delay max -group_path_count 10 -format end -digits 1
 report_checks -path_count 1 -digits 1
+
+# Time the rest apart from the reset port, whose buffers between the units only a layout of the
+# whole top level builds
+puts "synth: paths not from rst_n"
+set_false_path -from [get_ports rst_n]
+report_worst_slack -max -digits 1
+report_tns -digits 1
+report_checks -path_count 1 -digits 1
 puts "synth: done"
