@@ -24,6 +24,7 @@ module lsbf_nco (
   localparam GUARD = `LSBF_CORDIC_GUARD;
   localparam SINCOS_W = `LSBF_SINCOS_W;
   localparam RATE_HI_W = RATE_W - FRAC_W;
+  localparam UPPER_W = FREQ_W - RATE_HI_W;
 
   // The frequency registers hold the value for tag now + FREQ_LEAD, so a load
   // shows at freq_now in the cycle after it is applied. The phase register
@@ -43,7 +44,10 @@ module lsbf_nco (
   reg  [  FREQ_W-1:0] freq_hi_reg;
   reg  [  RATE_W-1:0] rate_reg;
   wire [    FRAC_W:0] freq_lo_sum;
-  wire [  FREQ_W-1:0] freq_hi_step;
+  wire [ RATE_HI_W:0] freq_step_sum;
+  wire [ UPPER_W-1:0] freq_upper_up;
+  wire [ UPPER_W-1:0] freq_upper_down;
+  reg  [ UPPER_W-1:0] freq_upper_next;
   wire [  FREQ_W-1:0] freq_word;
   reg  [ PHASE_W-1:0] phase_reg;
   reg  [ PHASE_W-1:0] phase_now_reg;
@@ -73,8 +77,26 @@ module lsbf_nco (
   // through freq_carry_reg, so the 56-bit add is split without changing it. A
   // load writes both halves at once. As f[T] has a zero low half, the low
   // register takes f[T + 1] = R and the pending carry is zero.
-  assign freq_lo_sum  = {1'b0, freq_lo_reg} + {1'b0, rate_reg[FRAC_W-1:0]};
-  assign freq_hi_step = {{(FREQ_W - RATE_HI_W) {rate_reg[RATE_W-1]}}, rate_reg[RATE_W-1:FRAC_W]};
+  assign freq_lo_sum = {1'b0, freq_lo_reg} + {1'b0, rate_reg[FRAC_W-1:0]};
+
+  // Add the high half of the step beside the upper bits
+  // The step's sign extension and the carry out of its own bits only move the
+  // upper bits by -1, 0 or +1, so both neighbours are formed in parallel and
+  // chosen, which keeps the sign bit's wide fan-out off a 32-bit carry chain.
+  assign freq_step_sum = {1'b0, freq_hi_reg[RATE_HI_W-1:0]} + {1'b0, rate_reg[RATE_W-1:FRAC_W]}
+      + {{RATE_HI_W{1'b0}}, freq_carry_reg};
+  assign freq_upper_up = freq_hi_reg[FREQ_W-1:RATE_HI_W] + {{(UPPER_W - 1) {1'b0}}, 1'b1};
+  assign freq_upper_down = freq_hi_reg[FREQ_W-1:RATE_HI_W] - {{(UPPER_W - 1) {1'b0}}, 1'b1};
+
+  always @(*) begin
+    case ({
+      rate_reg[RATE_W-1], freq_step_sum[RATE_HI_W]
+    })
+      2'b01:   freq_upper_next = freq_upper_up;
+      2'b10:   freq_upper_next = freq_upper_down;
+      default: freq_upper_next = freq_hi_reg[FREQ_W-1:RATE_HI_W];
+    endcase
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -90,7 +112,7 @@ module lsbf_nco (
     end else begin
       freq_lo_reg    <= freq_lo_sum[FRAC_W-1:0];
       freq_carry_reg <= freq_lo_sum[FRAC_W];
-      freq_hi_reg    <= freq_hi_reg + freq_hi_step + {{(FREQ_W - 1) {1'b0}}, freq_carry_reg};
+      freq_hi_reg    <= {freq_upper_next, freq_step_sum[RATE_HI_W-1:0]};
     end
   end
 
