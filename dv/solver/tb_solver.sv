@@ -135,16 +135,17 @@ module tb_solver #(
   int result_w_exp[N_BEAM];
   logic [CPLX_W-1:0] result_w[N_BEAM][N_ELEM];
   int results = 0;
+  int last_result = 0;
   int errors = 0;
 
   always_ff @(posedge clk) cycle <= cycle + 1;
 
   always_ff @(posedge clk) begin
-    if (cycle > WATCHDOG) begin
+    if (cycle - last_result > WATCHDOG) begin
       for (int b = 0; b < N_BEAM; b++) begin
         $display("beam %0d: rotation state %0d", b, dut.u_qr.state_reg[b]);
       end
-      $fatal(1, "watchdog: no result after %0d cycles", WATCHDOG);
+      $fatal(1, "watchdog: no result for %0d cycles", WATCHDOG);
     end
   end
 
@@ -169,6 +170,7 @@ module tb_solver #(
           errors++;
         end
         results++;
+        last_result = cycle;
         $display("[%0d] beam %0d reported: fallback %0d weak %0d w_exp %0d", cycle, b,
                  sol_fallback, sol_weak, result_w_exp[b]);
       end
