@@ -500,6 +500,60 @@ task automatic run_named(input string test);
       solve_all();
       for (int b = 0; b < N_BEAM; b++) check_weights(b);
     end
+
+    // A control-plane reset in each cycle from a few before beam 0's q
+    // reciprocal is read to just after its result, each followed by a full
+    // solve that must match the reference
+    "soft_reset_sweep": begin
+      int issue_delay;
+      int last_position;
+      bit hit[int];
+      make_beam(0, 2, 25.0, 5.0, -1, 0, 1.0);
+      solve_all();
+      check_weights(0);
+      issue_delay = q_issue - solve_rise;
+      last_position = q_result - q_issue + 1;
+      $display("[%0d] q reciprocal read %0d cycles after the triangle and returned %0d cycles later",
+               cycle, issue_delay, q_result - q_issue);
+      for (int target = -4; target <= last_position; target++) begin
+        int start;
+        int position;
+        clear_beams();
+        make_beam(0, 2, 25.0, 5.0, -1, 0, 1.0);
+        start = cycle;
+        start_beams();
+        while (solve_rise <= start) @(posedge clk);
+        while (cycle < solve_rise + issue_delay + target - 1) @(posedge clk);
+        ctl_rst <= 1'b1;
+        repeat (`LSBF_RST_LEN) @(posedge clk);
+        ctl_rst <= 1'b0;
+        position = reset_start - solve_rise - issue_delay;
+        hit[position] = 1'b1;
+        if (q_issue > start && q_issue != solve_rise + issue_delay) begin
+          $error("q reciprocal read %0d cycles after the triangle, %0d before", q_issue - solve_rise,
+                 issue_delay);
+          errors++;
+        end
+        repeat (2000) @(posedge clk);
+        if (results != 0) begin
+          $error("%0d results reported for a solve cleared %0d cycles after its q read", results,
+                 position);
+          errors++;
+        end
+        $display("[%0d] reset %0d cycles after the q read, solving again", cycle, position);
+        clear_beams();
+        make_beam(0, 2, 25.0, 5.0, -1, 0, 1.0);
+        solve_all();
+        check_weights(0);
+      end
+      for (int position = -4; position <= last_position; position++) begin
+        if (!hit.exists(position)) begin
+          $error("no reset started %0d cycles after the q read", position);
+          errors++;
+        end
+      end
+      $display("[%0d] %0d reset positions covered", cycle, hit.size());
+    end
 `endif
 
     default: $fatal(1, "unknown test %s", test);

@@ -383,4 +383,22 @@ module tb_solver #(
     ready_last <= dut.u_solve.ready_reg[0];
   end
 
+  // Note when beam 0's q reciprocal is read and returned, and when a
+  // control-plane reset starts
+  localparam logic [1:0] LANE_QREC = 2'd3;
+  int q_issue = -1;
+  int q_result = -1;
+  int reset_start = -1;
+  logic ctl_rst_last = 1'b0;
+
+  always @(posedge clk) begin
+    if (dut.u_solve.u_lane.l1_valid && dut.u_solve.u_lane.l1_op == LANE_QREC &&
+        dut.u_solve.u_lane.l1_beam == 0)
+      q_issue = cycle;
+    if (dut.u_solve.recip_valid && dut.u_solve.recip_q && dut.u_solve.recip_beam == 0)
+      q_result = cycle;
+    if (ctl_rst && !ctl_rst_last) reset_start = cycle;
+    ctl_rst_last <= ctl_rst;
+  end
+
 endmodule
