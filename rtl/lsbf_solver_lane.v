@@ -392,11 +392,13 @@ module lsbf_solver_lane #(
     recip_in_lead  <= l3_norm_lead[4:0];
   end
 
+  // Clear the reciprocal's valid chain in a control-plane reset as well, so
+  // that no result of a cleared solve lands after the reset
   lsbf_recip #(
       .W(RECIP_W)
   ) u_recip (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_n && !ctl_rst),
       .in_valid (recip_in_valid),
       .in_value (recip_in_value),
       .out_valid(recip_valid),
