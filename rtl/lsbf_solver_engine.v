@@ -9,6 +9,7 @@ module lsbf_solver_engine #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire ctl_rst,
 
     input wire                       op_valid,
     input wire                       op_boundary,
@@ -53,6 +54,9 @@ module lsbf_solver_engine #(
   localparam SIDE_W = 2 + TAG_W + ADDR_W;
   localparam TAIL_W = 1 + TAG_W + ADDR_W;
 
+  // A control-plane reset drops the rotations in flight
+  wire                valid_clear_n = rst_n && !ctl_rst;
+
   // Issue stage
   reg                 s1_valid;
   reg                 s1_boundary;
@@ -65,7 +69,7 @@ module lsbf_solver_engine #(
   wire [2*MANT_W-1:0] xbank_rd_data;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!valid_clear_n) begin
       s1_valid <= 1'b0;
     end else begin
       s1_valid <= op_valid;
@@ -147,7 +151,7 @@ module lsbf_solver_engine #(
       .RESET(1)
   ) u_ph_valid (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (valid_clear_n),
       .in_data (s1_valid),
       .out_data(ph_valid_int)
   );
@@ -201,7 +205,7 @@ module lsbf_solver_engine #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!valid_clear_n) begin
       gain_valid_reg <= 1'b0;
       gv_valid_reg   <= 1'b0;
     end else begin
@@ -291,7 +295,7 @@ module lsbf_solver_engine #(
       .RESET(1)
   ) u_rot_valid (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (valid_clear_n),
       .in_data (gv_valid_reg),
       .out_data(rot_valid)
   );
@@ -354,7 +358,7 @@ module lsbf_solver_engine #(
       .RESET(1)
   ) u_comp_valid (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (valid_clear_n),
       .in_data (rot_valid),
       .out_data(comp_valid)
   );
@@ -385,7 +389,7 @@ module lsbf_solver_engine #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!valid_clear_n) begin
       res_valid_reg <= 1'b0;
     end else begin
       res_valid_reg <= comp_valid;

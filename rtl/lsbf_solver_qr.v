@@ -259,12 +259,12 @@ module lsbf_solver_qr #(
   assign snap_rd_row  = prefetch_row;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || ctl_rst) begin
       snap_pending_reg <= 1'b0;
       snap_arrive_reg  <= 1'b0;
       snap_take_reg    <= 1'b0;
     end else begin
-      snap_pending_reg <= snap_rd_en && !ctl_rst;
+      snap_pending_reg <= snap_rd_en;
       snap_arrive_reg  <= snap_pending_reg;
       snap_take_reg    <= snap_arrive_reg;
     end
@@ -484,6 +484,7 @@ module lsbf_solver_qr #(
       ) u_engine (
           .clk          (clk),
           .rst_n        (rst_n),
+          .ctl_rst      (ctl_rst),
           .op_valid     (op_valid),
           .op_boundary  (boundary),
           .op_init      (op_init),
@@ -579,7 +580,7 @@ module lsbf_solver_qr #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || ctl_rst) begin
       xw_en_reg <= {ENGINES{1'b0}};
     end else begin
       for (sink = 0; sink < ENGINES; sink = sink + 1) begin
