@@ -135,16 +135,17 @@ module tb_solver #(
   int result_w_exp[N_BEAM];
   logic [CPLX_W-1:0] result_w[N_BEAM][N_ELEM];
   int results = 0;
+  int last_result = 0;
   int errors = 0;
 
   always_ff @(posedge clk) cycle <= cycle + 1;
 
   always_ff @(posedge clk) begin
-    if (cycle > WATCHDOG) begin
+    if (cycle - last_result > WATCHDOG) begin
       for (int b = 0; b < N_BEAM; b++) begin
         $display("beam %0d: rotation state %0d", b, dut.u_qr.state_reg[b]);
       end
-      $fatal(1, "watchdog: no result after %0d cycles", WATCHDOG);
+      $fatal(1, "watchdog: no result for %0d cycles", WATCHDOG);
     end
   end
 
@@ -169,6 +170,7 @@ module tb_solver #(
           errors++;
         end
         results++;
+        last_result = cycle;
         $display("[%0d] beam %0d reported: fallback %0d weak %0d w_exp %0d", cycle, b,
                  sol_fallback, sol_weak, result_w_exp[b]);
       end
@@ -379,6 +381,24 @@ module tb_solver #(
     if (dut.qr_done[0]) solve_rise = cycle;
     if (dut.u_solve.ready_reg[0] && !ready_last) ready_rise = cycle;
     ready_last <= dut.u_solve.ready_reg[0];
+  end
+
+  // Note when beam 0's q reciprocal is read and returned, and when a
+  // control-plane reset starts
+  localparam logic [1:0] LANE_QREC = 2'd3;
+  int q_issue = -1;
+  int q_result = -1;
+  int reset_start = -1;
+  logic ctl_rst_last = 1'b0;
+
+  always @(posedge clk) begin
+    if (dut.u_solve.u_lane.l1_valid && dut.u_solve.u_lane.l1_op == LANE_QREC &&
+        dut.u_solve.u_lane.l1_beam == 0)
+      q_issue = cycle;
+    if (dut.u_solve.recip_valid && dut.u_solve.recip_q && dut.u_solve.recip_beam == 0)
+      q_result = cycle;
+    if (ctl_rst && !ctl_rst_last) reset_start = cycle;
+    ctl_rst_last <= ctl_rst;
   end
 
 endmodule
