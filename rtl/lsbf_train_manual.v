@@ -44,7 +44,10 @@ module lsbf_train_manual #(
   integer i;
 
   wire stop = ctrl_auto || ctl_rst;
-  wire load = |pend_reg && (!valid_reg || treq_ready);
+
+  // Load nothing while a boundary is noted. The pick and base_reg still belong to the old
+  // boundary in that cycle, and its waiting requests are being replaced.
+  wire load = |pend_reg && (!valid_reg || treq_ready) && !frame_boundary;
 
   // Pick the lowest waiting beam
   always @(*) begin
