@@ -30,6 +30,16 @@ module tb_train_manual;
   int now_at_boundary = 0;
   logic [63:0] frame_last_seen;
 
+  typedef struct {
+    int cycle;
+    logic [1:0] beam;
+    logic [63:0] start;
+    logic [1:0] slot;
+  } request_t;
+
+  logic [N_BEAM-1:0] replace_en = 0;
+  request_t taken[N_BEAM][$];
+
   always #1 clk = ~clk;
 
   always @(posedge clk) now <= now + 1;
@@ -54,6 +64,48 @@ module tb_train_manual;
       .treq_lag_set    (treq_lag_set),
       .treq_lag        (treq_lag)
   );
+
+  // Build one timer of each size for the replacement cases
+  for (genvar size = 1; size <= N_BEAM; size++) begin : g_size
+    wire valid;
+    wire [1:0] beam;
+    wire [63:0] start;
+    wire [1:0] slot;
+    wire lag_set;
+    wire [3:0] lag;
+
+    lsbf_train_manual #(
+        .N_BEAM(size)
+    ) u_dut (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .ctl_rst         (ctl_rst),
+        .ctrl_auto       (ctrl_auto),
+        .cfg_train_en    (replace_en[size-1:0]),
+        .cfg_train_offset(cfg_train_offset[32*size-1:0]),
+        .train_slot      (train_slot[2*size-1:0]),
+        .frame_boundary  (frame_boundary),
+        .frame_last      (frame_last),
+        .treq_valid      (valid),
+        .treq_ready      (treq_ready),
+        .treq_beam       (beam),
+        .treq_start      (start),
+        .treq_slot       (slot),
+        .treq_lag_set    (lag_set),
+        .treq_lag        (lag)
+    );
+
+    always @(posedge clk) begin
+      if (rst_n && valid && treq_ready) begin
+        request_t request;
+        request.cycle = now;
+        request.beam  = beam;
+        request.start = start;
+        request.slot  = slot;
+        taken[size-1].push_back(request);
+      end
+    end
+  end
 
   // Record every request taken
   always @(posedge clk) begin
@@ -96,6 +148,73 @@ module tb_train_manual;
     end
     beams = {};
     seen  = {};
+  endtask
+
+  // Predict the requests with ready held high
+  // The requests of a boundary follow two cycles after it is noted, one a cycle. Those not yet
+  // presented when the next boundary is noted are replaced by the new ones.
+  function automatic void predict(input int size, input int noted[$], input logic [63:0] last[$],
+                                  ref request_t want[$]);
+    want = {};
+    foreach (noted[k]) begin
+      for (int b = 0; b < size; b++) begin
+        request_t request;
+        request.cycle = noted[k] + 2 + b;
+        if (k + 1 < noted.size() && request.cycle > noted[k+1]) break;
+        request.beam  = 2'(b);
+        request.start = last[k] + 64'(cfg_train_offset[b*32+:32]);
+        request.slot  = train_slot[b*2+:2];
+        want.push_back(request);
+      end
+    end
+  endfunction
+
+  // Drive boundaries at the given cycles from the first one and compare every size
+  task automatic replace_case(input int at[$], input logic [63:0] first);
+    int noted[$];
+    logic [63:0] last[$];
+    request_t want[$];
+    string what;
+
+    what = "boundaries at B1";
+    foreach (at[k]) if (k > 0) what = {what, $sformatf(", B1 + %0d", at[k])};
+    foreach (taken[n]) taken[n] = {};
+    for (int cycle = 0; cycle <= at[at.size()-1]; cycle++) begin
+      @(negedge clk);
+      frame_boundary = cycle inside {at};
+      frame_last = first + 64'(cycle);
+      if (frame_boundary) begin
+        noted.push_back(now);
+        last.push_back(frame_last);
+      end
+    end
+    @(negedge clk);
+    frame_boundary = 0;
+    repeat (12) @(negedge clk);
+
+    for (int size = 1; size <= N_BEAM; size++) begin
+      int mismatches = 0;
+      predict(size, noted, last, want);
+      for (int k = 0; k < want.size() || k < taken[size-1].size(); k++) begin
+        if (k >= taken[size-1].size()) begin
+          mismatches++;
+          $error("%s, N_BEAM %0d: missing beam %0d start %0d at %0d", what, size, want[k].beam,
+                 want[k].start, want[k].cycle);
+        end else if (k >= want.size()) begin
+          mismatches++;
+          $error("%s, N_BEAM %0d: extra beam %0d start %0d at %0d", what, size,
+                 taken[size-1][k].beam, taken[size-1][k].start, taken[size-1][k].cycle);
+        end else if (taken[size-1][k] != want[k]) begin
+          mismatches++;
+          $error("%s, N_BEAM %0d: beam %0d start %0d slot %0d at %0d, expected %0d %0d %0d at %0d",
+                 what, size, taken[size-1][k].beam, taken[size-1][k].start, taken[size-1][k].slot,
+                 taken[size-1][k].cycle, want[k].beam, want[k].start, want[k].slot, want[k].cycle);
+        end
+      end
+      errors += mismatches;
+      if (mismatches == 0)
+        $display("tb_train_manual: %s, N_BEAM %0d passed (%0d requests)", what, size, want.size());
+    end
   endtask
 
   initial begin
@@ -156,6 +275,13 @@ module tb_train_manual;
     boundary(64'd8000);
     repeat (10) @(negedge clk);
     expect_beams("requests after automatic mode and the reset", '{0, 2, 3});
+
+    // A boundary replaces the requests of the last one that are still waiting
+    cfg_train_en = 0;
+    replace_en = '1;
+    for (int gap = 1; gap <= 5; gap++) replace_case('{0, gap}, {32'(gap), 32'hFFFF_FFE0});
+    replace_case('{0, 1, 2}, 64'h7_FFFF_FFF0);
+    replace_case('{0, 2, 5}, 64'h8_FFFF_FFF0);
 
     if (errors != 0) $error("tb_train_manual: %0d errors", errors);
     else $display("tb_train_manual: PASS");
