@@ -27,6 +27,14 @@ export CORE_UTILIZATION ?= 50
 ifeq ($(PNR_TOP),lsbf_regs)
 export CORE_UTILIZATION = 14
 endif
+
+# The manual window timer and the AXI4-Lite slave are small units behind many
+# inputs, whose hold repair needs more buffers than the flow's share of the
+# cells, and the slave passes read data straight from input to output
+ifneq ($(filter $(PNR_TOP),lsbf_train_manual lsbf_axil_slave),)
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))lsbf_hold.tcl
+endif
+
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.65
