@@ -892,7 +892,10 @@ Beam ``b`` starts at 0x100 + 0x40 b.
      - ``NCO_FREQ``
      - RO
      - 0
-     - frequency word as applied
+     - running frequency, bits 55:24 of ``f[now + 15]`` for the cycle whose
+       values the read returns. It moves with a nonzero rate (a load of
+       ``F`` = 0x00100000 and ``R`` = 2^24 at ``T`` reads 0x00100014 for
+       cycle ``T + 5``)
    * - 0x04
      - ``NCO_RATE``
      - RO

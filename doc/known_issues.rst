@@ -418,9 +418,6 @@ Weaknesses
    * - Register write throughput
      - The AXI4-Lite slave takes one write every four to five cycles, because
        AW and W readiness returns only after the B handshake.
-   * - ``NCO_FREQ`` with a nonzero rate
-     - It shows the upper 32 bits of the current extended frequency, which
-       moves with the rate.
    * - Timestamp range
      - Timestamps are compared as unsigned numbers, so a command within
        ``D_MIN`` of 2^64 would sort wrongly. ``TS_LOAD`` must stay below
