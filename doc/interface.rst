@@ -2187,8 +2187,7 @@ Accuracy
 The solver works in block floating point with 24-bit mantissas. The
 snapshots and the loaded triangle of a beam share one exponent, chosen from
 ``E`` and ``LOAD`` so that no triangle entry can overflow. The intermediate
-vectors of the two triangular solves carry one exponent per element, so their
-precision does not depend on how far the loading bounds their size, and the
+vectors of the two triangular solves carry one exponent per element, and the
 weights share one exponent again. The solver is designed for a relative
 weight error
 
@@ -2198,12 +2197,24 @@ weight error
 
 against a float64 evaluation of the formulas above on the same snapshots,
 channel vector, ``LOAD`` and ``N_ELEM``, for ``LOAD`` from its reset value
-2^-8 up. The same bound holds for ``q``. Below 2^-8 the error grows as the
-loading falls, because the triangle's condition number grows: at 2^-12
-(register value 1), 32 elements and three 31 dB interferers it reaches
+2^-8 up and a mast at an element SNR of 20 dB or less, the envelope of the
+SINR requirement. The same bound holds for ``q``. Below 2^-8 the error grows
+as the loading falls, because the triangle's condition number grows: at
+2^-12 (register value 1), 32 elements and three 31 dB interferers it reaches
 2^-9.7. With ``LOAD`` = 0 the covariance must be full rank, the bound does
 not hold, and an ill-conditioned covariance falls back for the exponent
 range.
+
+A strong, clean mast, whose channel vector lies along the largest
+eigenvector of ``R``, is the exception. The precision of the intermediate
+vectors then depends on how far the loading bounds their size, and the
+relative weight error stays within 2^-5 at every size up to 32 elements. At
+``LOAD`` 2^-8, a mast of amplitude 20,000 per element with noise of 30 rms
+gave errors up to 2^-9.8 at 4 elements, 2^-7.4 to 2^-7.7 at 16, and 2^-6.2
+to 2^-5.8 at 23 and 32 elements (the last two measured by the solver
+testbench). With one to three 30 dB interferers added the errors reached
+2^-7.4. In the cases measured at 4 and 16 elements the output SINR stayed
+within 0.01 dB of the float64 MVDR on the same snapshots and loading.
 
 The solver's own testbench measured relative errors from 2^-18.8 to 2^-10.7
 with ``LOAD`` at its reset value, over random covariances at 4, 8, 16, 23 and
@@ -2291,9 +2302,10 @@ Soft reset
 
 A control-plane soft reset clears every queued and running solve and every
 finished result that waits for the generator, and no result is reported for
-them. ``TRAIN_STAT`` and the weights window keep the
-last reported result. A training result that arrives during the reset is
-dropped.
+them. It also discards every operation in flight in the solver's pipelines,
+so no result of a cleared solve is written after the reset. ``TRAIN_STAT``
+and the weights window keep the last reported result. A training result that
+arrives during the reset is dropped.
 
 Reciprocal unit
 ~~~~~~~~~~~~~~~
