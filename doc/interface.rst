@@ -152,7 +152,13 @@ word latches the high word.
 ``frame_sync`` marks a frame boundary in the cycle it is high. Further
 boundaries follow every ``FRAME_LEN`` samples (none when ``FRAME_LEN`` is
 0). ``FRAME_NEXT_LO`` and ``FRAME_NEXT_HI`` give the timestamp of the next
-boundary.
+boundary. ``FRAME_NEXT`` changes only at a boundary, where it takes the
+boundary's timestamp plus ``FRAME_LEN``.
+
+A frame keeps the length it started with. A ``FRAME_LEN`` write during a
+frame applies from the end of that frame, except that a write of 0 ends the
+boundaries at once. ``FRAME_NEXT`` then keeps its value until the next
+``frame_sync``.
 
 When ``CMD.TS_LOAD_ARM`` is set, the next ``frame_sync`` also loads the
 timestamp. Let ``frame_sync`` be high in the cycle where ``now`` is ``n``.
@@ -160,14 +166,23 @@ The timestamp then continues to count for ``D_LOAD`` cycles and in the cycle
 where it would have read ``n + D_LOAD`` it reads ``TS_LOAD + D_LOAD`` instead.
 The value loaded therefore belongs to the ``frame_sync`` cycle, and the
 samples in between keep tags of the old time base. The delay lets every
-command already applied land before the tags change. While the load is
-pending no queued command is applied, and in the load cycle every queued
-command is cancelled (see Timed commands). ``TS_LOAD_ARM`` reads 0
-from the cycle after the load cycle, and ``INT_STAT.TS_LOADED`` reads 1 from
-the second cycle after it (see Interrupts). A ``frame_sync`` while a load
-is pending is ignored. After a load, the next boundary is
-``TS_LOAD + FRAME_LEN``. ``FRAME_NEXT`` changes only at a boundary or a
-load, and with ``FRAME_LEN`` at 0 it holds the last boundary.
+command already applied land before the tags change.
+
+The load is pending from the cycle after its ``frame_sync`` through its load
+cycle. While it is pending no queued command is applied, so an entry whose
+apply cycle is the ``frame_sync`` cycle is still applied, and in the load
+cycle every queued command is cancelled (see Timed commands). A
+``frame_sync`` while the load is pending, the load cycle included, is
+ignored. The load uses ``TS_LOAD`` as it reads in the ``frame_sync`` cycle,
+and a ``TS_LOAD_ARM`` write while the load is pending has no effect.
+``TS_LOAD_ARM`` reads 0 from the cycle after the load cycle, and
+``INT_STAT.TS_LOADED`` reads 1 from the second cycle after it (see
+Interrupts).
+
+The boundary marked by a ``frame_sync`` that starts a load has the
+timestamp ``TS_LOAD``. From the next cycle ``FRAME_NEXT`` reads
+``TS_LOAD + FRAME_LEN``, and the following boundaries count from
+``TS_LOAD``.
 
 Timestamps are compared as unsigned numbers and never wrap in service, so
 ``TS_LOAD`` must stay below 2^63.
@@ -1663,12 +1678,14 @@ order:
 
 A window is open from the cycle after it is taken until its last result is
 reported. It holds its slot until the last sample of its second sequence has
-been read. A window whose first sample is no longer ahead, because ``T0`` was
-less than ``now + 4`` when it was taken or because a timestamp load moved the
-tags past it, is dropped in the cycle after it is taken (or when the tags
-pass it) and counts as skipped. After such a drop ``TRAIN_SKIP`` reads 1
-four cycles after the request was taken, and after a judged skip or refusal
-its bit reads 1 two cycles after (see Interrupts).
+been read, through the cycle where ``now`` is ``T0 + SP + L + 43``, and
+another lane's request for the slot is taken from ``T0 + SP + L + 44`` (no
+timestamp load in between). A window whose first sample is no longer ahead,
+because ``T0`` was less than ``now + 4`` when it was taken or because a
+timestamp load moved the tags past it, is dropped in the cycle after it is
+taken (or when the tags pass it) and counts as skipped. After such a drop
+``TRAIN_SKIP`` reads 1 four cycles after the request was taken, and after a
+judged skip or refusal its bit reads 1 two cycles after (see Interrupts).
 Two skips in one cycle give one event.
 
 ``BUSY`` (``train_busy``) stays set from the window until the beam's result
@@ -1683,15 +1700,24 @@ Tags and samples
 
 ``x_e[t]`` is the aligned element sample of tag ``t`` as in Element ingest,
 and ``r_b[t]`` is the rotator output of physical beam ``b`` for tag ``t`` (the
-sample before the beam map). A sample counts as zero when it is invalid,
-including every sample that arrives while the receive path is in reset. A
-lane keeps running through a receive reset and uses those zeros. Tags are
-counted from ``T0``, sample by sample, so a timestamp load during an open
-window does not move it: the second sequence starts ``SP`` samples after the
-first whatever the tags do. A load only decides whether an armed window's
-first sample is still ahead. While a load is pending, and until its new tags
-reach the correlator, an armed window is not judged passed, so a window
-requested in the new time base before a backward load waits for its tag.
+sample before the beam map). A sample counts as zero when it is invalid. A
+lane keeps running through a receive reset and uses zeros for the samples
+that the reset clears. For a receive reset whose first cycle is ``c`` these
+are the beam samples presented from ``c - 25`` and the element samples
+presented from ``c - 6``, both through ``c + RST_LEN - 1``. The element rule
+holds for the channel vector and the snapshots alike, so a snapshot row
+whose tag was presented from ``c + N_TAP - 7`` to ``c + RST_LEN - 1`` is
+zero (from ``c - 6`` at ``N_TAP`` 1 and from ``c - 4`` at ``N_TAP`` 3), and a
+row whose taps straddle either end of that range is zero in the taps inside
+it.
+
+Tags are counted from ``T0``, sample by sample, so a timestamp load during
+an open window does not move it: the second sequence starts ``SP`` samples
+after the first whatever the tags do. A load only decides whether an armed
+window's first sample is still ahead. While a load is pending, and until its
+new tags reach the correlator, an armed window is not judged passed, so a
+window requested in the new time base before a backward load waits for its
+tag.
 
 A window uses these tags:
 
@@ -1981,12 +2007,17 @@ a request for each such beam, with
    T0   = B + TRAIN_OFFSET[b]          TRAIN_OFFSET unsigned
    slot = BEAM_CFG.TRAIN_SLOT[b]
 
-and no lag load. It presents them one per cycle, lowest beam first. The first
-is presented in the cycle where ``now`` is ``B + 3``, and each is held until
-it is taken. Keep ``TRAIN_OFFSET`` at 10 or more, so that every beam's window
-is still ahead when its request is taken. A boundary
-that comes while requests are still waiting replaces them, and a change to
-``CTRL.AUTO`` or ``RESET.CTL`` drops them.
+and no lag load. For the boundary of a ``frame_sync`` that starts a
+timestamp load, ``B`` is ``TS_LOAD``. The timer presents the requests one per
+cycle, lowest beam first. The first is presented in the cycle where ``now``
+is ``B + 3``, and each is held until it is taken. Keep ``TRAIN_OFFSET`` at 10
+or more, so that every beam's window is still ahead when its request is
+taken.
+
+A new boundary ``B'`` is noted in cycle ``B' + 1``. The request presented in
+that cycle is still taken, the requests not yet presented are replaced, and
+the first request of ``B'`` is presented at ``B' + 3``. A change to
+``CTRL.AUTO`` or ``RESET.CTL`` drops every waiting request.
 
 Interrupt events
 ~~~~~~~~~~~~~~~~
