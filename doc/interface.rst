@@ -44,9 +44,10 @@ Ports
 -----
 
 There is one clock, ``clk`` (400 MHz in the reference flow), and one
-synchronous active-low reset, ``rst_n``. Every port is synchronous to
-``clk``. A complex sample is 32 bits wide with the in-phase part in bits
-15:0 and the quadrature part in bits 31:16, both two's complement. Port
+synchronous active-low reset, ``rst_n``. A single cycle with ``rst_n`` low
+resets the block. Every port is synchronous to ``clk``. A complex sample is
+32 bits wide with the in-phase part in bits 15:0 and the quadrature part in
+bits 31:16, both two's complement. Port
 ``k`` of a bundled port occupies the ``k``-th slice of each vector, counted
 from bit 0.
 
@@ -293,7 +294,9 @@ The rotator derotates ``z`` by the beam's NCO phase ``phi[b][t]``:
    out_i = sat16((ri + 2^18) >> 19),  out_q = sat16((rq + 2^18) >> 19)
 
 A sample that saturates in the combiner or the rotator counts once in the
-beam's ``OUT_SAT_CNT`` and sets ``INT_STAT.RX_SAT``.
+beam's ``OUT_SAT_CNT`` and sets ``INT_STAT.RX_SAT``. A tag with ``V[t]`` low
+produces no sample, so it is not counted and sets no ``RX_SAT``, even when
+the combiner saturates on older taps.
 
 ``sincos`` is an exact integer CORDIC:
 
@@ -386,7 +389,8 @@ with the first reason that holds, in this order:
      - 4
      - kind 3, an NCO load for a beam ``>= N_BEAM``, a swap mask with a bit
        ``>= N_BEAM`` or empty, or a map whose enabled ports name a beam
-       ``>= N_BEAM`` or one beam twice
+       ``>= N_BEAM`` or one beam twice (the fields of ports from ``N_BEAM``
+       on are ignored)
      - ``CMD_INVALID``
    * - late
      - 1
@@ -525,8 +529,10 @@ Resets
      - Keeps
      - Ports that refuse transfers
    * - ``rst_n``
-     - everything, registers to their reset values
-     - nothing
+     - everything else, registers to their reset values and the
+       coefficient banks to 0
+     - training slots, mast table and snapshot RAMs, whose contents are
+       unknown after power-up
      - all (AXI ready signals, ``s_tx_tready``, ``s_nav_tready`` low)
    * - ``RESET.RX``
      - receive pipeline, skew and tap lines (to zero)
@@ -545,6 +551,9 @@ Resets
 
 A soft reset starts when 1 is written to its bit, lasts ``RST_LEN`` cycles
 and reads 1 meanwhile. A write of 1 to a reset that is running is ignored.
+For this rule a reset in its last cycle counts as ended, so a write whose
+``BVALID`` rises in the first cycle after the reset starts a new one, and
+back-to-back resets run without a gap.
 The register block and the time base are reset by ``rst_n`` only.
 
 A control-plane reset whose first cycle is ``c`` acts on the timed
@@ -603,7 +612,7 @@ for an unmapped address, an address whose index is beyond the build's size,
 a refused shadow or command write, a ``SKEW`` value over 8, an offset that
 no table below lists, and an access to a window of a unit that is not built
 yet. Refused writes change nothing, and error
-reads return 0. Address bits 1:0 are ignored.
+reads return 0. Address bits 1:0 are ignored in every register and window.
 
 Register types follow the Register Type Description of the SD Host
 Controller Specification:
@@ -758,8 +767,8 @@ Global registers
    * - 0x04C
      - ``ELEM_EN``
      - RW
-     - all ones
-     - bit ``e`` enables element ``e``
+     - 2^N_ELEM - 1
+     - bit ``e`` enables element ``e``, bits from ``N_ELEM`` on reserved
    * - 0x050
      - ``CMD_TS_LO``
      - RW
@@ -811,8 +820,9 @@ Global registers
      - ``LATE_CMD``
      - RO
      - 0
-     - 1:0 kind, 5:4 beam, 8 immediate, 17:16 source (0 software, 1
-       handover, 2 tracker)
+     - 1:0 kind, 5:4 beam field as posted (``CMD_CTRL.BEAM`` for a software
+       push of any kind), 8 immediate, 17:16 source (0 software, 1 handover,
+       2 tracker)
    * - 0x078
      - ``LAST_INS_NOW_LO``
      - RO
@@ -929,13 +939,14 @@ Beam ``b`` starts at 0x100 + 0x40 b.
    * - 0x10
      - ``SHIFT0``
      - RW, shadow rule
-     - 0
-     - 4:0 output shift of bank 0
+     - 0x00800700
+     - 4:0 ``SHIFT`` (receive output shift), 12:8 ``TX_SHIFT`` and 23:16
+       ``TX_MANT`` (transmit gain), of bank 0
    * - 0x14
      - ``SHIFT1``
      - RW, shadow rule
-     - 0
-     - 4:0 output shift of bank 1
+     - 0x00800700
+     - the same for bank 1
    * - 0x18
      - ``OUT_SAT_CNT``
      - RO
@@ -1081,10 +1092,10 @@ Element ``e`` starts at 0x800 + 0x40 e.
 After reset ``X`` of element ``e`` is ``(e - (N_ELEM - 1)/2)/2``, a line of
 elements half a wavelength apart centred on the origin, and ``Y`` is 0.
 
-``DC``, ``GAIN``, ``SKEW``, ``ELEM_EN`` and ``MAST_IDX`` are static
-settings. Samples presented in the cycle ``BVALID`` rises or later use the
-new value, and samples up to ``L_RX`` cycles older may use either. Change
-them while the receive path is idle when every sample must be predictable.
+``DC``, ``GAIN``, ``SKEW`` and ``ELEM_EN`` are static settings. Samples
+presented in the cycle ``BVALID`` rises or later use the new value, and
+samples up to ``L_RX`` cycles older may use either. Change them while the
+receive path is idle when every sample must be predictable.
 
 Coefficient banks
 ~~~~~~~~~~~~~~~~~
@@ -1270,7 +1281,7 @@ the event's ``INT_STAT`` bit would read 1.
    * - ``SEQ_STATUS`` 4:0
      - an insertion accepted from any source, an apply that removes
        entries, a cancel
-     - ``J``, the apply cycle, the load cycle or the first cycle of the
+     - ``J``, the apply cycle, the load cycle or the second cycle of the
        control-plane reset
    * - ``SEQ_STATUS`` 8, 11:9
      - the judgement of a software push
@@ -1316,7 +1327,8 @@ Requests that meet
      - handover, then tracker, then software, one a cycle
    * - Insertion and apply in one cycle
      - both happen, an inserted entry is never applied in the cycle it is
-       judged
+       judged. An entry still counts as queued in its apply cycle, so with
+       16 entries queued the insertion is refused as full
    * - Insertion and the cancel of a timestamp load in one cycle
      - the load cancels what was queued before that cycle. The insertion
        judged in the load cycle uses the new ``now`` and stays, unless it
@@ -1518,29 +1530,11 @@ either.
 Transmit gain registers
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The transmit gain of each bank sits beside the receive output shift in
-``SHIFT0`` and ``SHIFT1`` of the beam, and follows the same shadow rule:
-writes reach only the shadow of a beam in the free state, and any other write
-gets ``SLVERR`` and changes nothing.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Type
-     - Reset
-     - Fields
-   * - 0x10
-     - ``SHIFT0``
-     - RW, shadow rule
-     - 0x00800700
-     - 4:0 ``SHIFT`` of bank 0, 12:8 ``TX_SHIFT``, 23:16 ``TX_MANT``
-   * - 0x14
-     - ``SHIFT1``
-     - RW, shadow rule
-     - 0x00800700
-     - the same for bank 1
+The transmit gain of each bank (``TX_SHIFT`` and ``TX_MANT``) sits beside
+the receive output shift in the beam's ``SHIFT0`` and ``SHIFT1`` (see
+Per-beam registers), and follows the same shadow rule: writes reach only
+the shadow of a beam in the free state, and any other write gets ``SLVERR``
+and changes nothing.
 
 Each field is written when the ``WSTRB`` bit of its byte is set, so you can
 write the receive shift and the transmit gain together or separately. The
@@ -1614,9 +1608,9 @@ them through the window at 0x2000, one sample per word:
 
 ``WSTRB`` is honoured, so a write replaces only the strobed bytes (the
 correlator reads the word, merges the bytes and writes it back). The
-contents are kept by every soft reset and are unknown after power-up. A
-window reads sample ``k`` of its slot as ``s[k]`` for ``0 <= k < LEN`` and
-uses ``s[k] = 0`` for every other ``k``.
+contents are kept by every reset, ``rst_n`` included, and are unknown after
+power-up. A window reads sample ``k`` of its slot as ``s[k]`` for
+``0 <= k < LEN`` and uses ``s[k] = 0`` for every other ``k``.
 
 A lane reads its slot for ``LEN`` consecutive cycles in each sequence, and
 these reads have priority. A register access that meets them waits, so an
@@ -2412,10 +2406,10 @@ Settings
      - per-element transmit gain, unsigned Q2.14
    * - ``SHIFT0``, ``SHIFT1``
      - beam 0x10, 0x14
-     - 12:8 ``TX_SHIFT``, 23:16 ``TX_MANT``
-     - 0
+     - ``TX_SHIFT``, ``TX_MANT``
+     - see Per-beam registers
      - transmit gain of the bank, written by the generator with the receive
-       shift in 4:0
+       shift
    * - ``INT_STAT``
      - global 0x20
      - 17 ``WEIGHTS_READY``
