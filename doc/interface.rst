@@ -44,9 +44,10 @@ Ports
 -----
 
 There is one clock, ``clk`` (400 MHz in the reference flow), and one
-synchronous active-low reset, ``rst_n``. Every port is synchronous to
-``clk``. A complex sample is 32 bits wide with the in-phase part in bits
-15:0 and the quadrature part in bits 31:16, both two's complement. Port
+synchronous active-low reset, ``rst_n``. A single cycle with ``rst_n`` low
+resets the block. Every port is synchronous to ``clk``. A complex sample is
+32 bits wide with the in-phase part in bits 15:0 and the quadrature part in
+bits 31:16, both two's complement. Port
 ``k`` of a bundled port occupies the ``k``-th slice of each vector, counted
 from bit 0.
 
@@ -152,7 +153,13 @@ word latches the high word.
 ``frame_sync`` marks a frame boundary in the cycle it is high. Further
 boundaries follow every ``FRAME_LEN`` samples (none when ``FRAME_LEN`` is
 0). ``FRAME_NEXT_LO`` and ``FRAME_NEXT_HI`` give the timestamp of the next
-boundary.
+boundary. ``FRAME_NEXT`` changes only at a boundary, where it takes the
+boundary's timestamp plus ``FRAME_LEN``.
+
+A frame keeps the length it started with. A ``FRAME_LEN`` write during a
+frame applies from the end of that frame, except that a write of 0 ends the
+boundaries at once. ``FRAME_NEXT`` then keeps its value until the next
+``frame_sync``.
 
 When ``CMD.TS_LOAD_ARM`` is set, the next ``frame_sync`` also loads the
 timestamp. Let ``frame_sync`` be high in the cycle where ``now`` is ``n``.
@@ -160,14 +167,23 @@ The timestamp then continues to count for ``D_LOAD`` cycles and in the cycle
 where it would have read ``n + D_LOAD`` it reads ``TS_LOAD + D_LOAD`` instead.
 The value loaded therefore belongs to the ``frame_sync`` cycle, and the
 samples in between keep tags of the old time base. The delay lets every
-command already applied land before the tags change. While the load is
-pending no queued command is applied, and in the load cycle every queued
-command is cancelled (see Timed commands). ``TS_LOAD_ARM`` reads 0
-from the cycle after the load cycle, and ``INT_STAT.TS_LOADED`` reads 1 from
-the second cycle after it (see Interrupts). A ``frame_sync`` while a load
-is pending is ignored. After a load, the next boundary is
-``TS_LOAD + FRAME_LEN``. ``FRAME_NEXT`` changes only at a boundary or a
-load, and with ``FRAME_LEN`` at 0 it holds the last boundary.
+command already applied land before the tags change.
+
+The load is pending from the cycle after its ``frame_sync`` through its load
+cycle. While it is pending no queued command is applied, so an entry whose
+apply cycle is the ``frame_sync`` cycle is still applied, and in the load
+cycle every queued command is cancelled (see Timed commands). A
+``frame_sync`` while the load is pending, the load cycle included, is
+ignored. The load uses ``TS_LOAD`` as it reads in the ``frame_sync`` cycle,
+and a ``TS_LOAD_ARM`` write while the load is pending has no effect.
+``TS_LOAD_ARM`` reads 0 from the cycle after the load cycle, and
+``INT_STAT.TS_LOADED`` reads 1 from the second cycle after it (see
+Interrupts).
+
+The boundary marked by a ``frame_sync`` that starts a load has the
+timestamp ``TS_LOAD``. From the next cycle ``FRAME_NEXT`` reads
+``TS_LOAD + FRAME_LEN``, and the following boundaries count from
+``TS_LOAD``.
 
 Timestamps are compared as unsigned numbers and never wrap in service, so
 ``TS_LOAD`` must stay below 2^63.
@@ -278,7 +294,9 @@ The rotator derotates ``z`` by the beam's NCO phase ``phi[b][t]``:
    out_i = sat16((ri + 2^18) >> 19),  out_q = sat16((rq + 2^18) >> 19)
 
 A sample that saturates in the combiner or the rotator counts once in the
-beam's ``OUT_SAT_CNT`` and sets ``INT_STAT.RX_SAT``.
+beam's ``OUT_SAT_CNT`` and sets ``INT_STAT.RX_SAT``. A tag with ``V[t]`` low
+produces no sample, so it is not counted and sets no ``RX_SAT``, even when
+the combiner saturates on older taps.
 
 ``sincos`` is an exact integer CORDIC:
 
@@ -371,7 +389,8 @@ with the first reason that holds, in this order:
      - 4
      - kind 3, an NCO load for a beam ``>= N_BEAM``, a swap mask with a bit
        ``>= N_BEAM`` or empty, or a map whose enabled ports name a beam
-       ``>= N_BEAM`` or one beam twice
+       ``>= N_BEAM`` or one beam twice (the fields of ports from ``N_BEAM``
+       on are ignored)
      - ``CMD_INVALID``
    * - late
      - 1
@@ -510,8 +529,10 @@ Resets
      - Keeps
      - Ports that refuse transfers
    * - ``rst_n``
-     - everything, registers to their reset values
-     - nothing
+     - everything else, registers to their reset values and the
+       coefficient banks to 0
+     - training slots, mast table and snapshot RAMs, whose contents are
+       unknown after power-up
      - all (AXI ready signals, ``s_tx_tready``, ``s_nav_tready`` low)
    * - ``RESET.RX``
      - receive pipeline, skew and tap lines (to zero)
@@ -530,6 +551,9 @@ Resets
 
 A soft reset starts when 1 is written to its bit, lasts ``RST_LEN`` cycles
 and reads 1 meanwhile. A write of 1 to a reset that is running is ignored.
+For this rule a reset in its last cycle counts as ended, so a write whose
+``BVALID`` rises in the first cycle after the reset starts a new one, and
+back-to-back resets run without a gap.
 The register block and the time base are reset by ``rst_n`` only.
 
 A control-plane reset whose first cycle is ``c`` acts on the timed
@@ -588,7 +612,7 @@ for an unmapped address, an address whose index is beyond the build's size,
 a refused shadow or command write, a ``SKEW`` value over 8, an offset that
 no table below lists, and an access to a window of a unit that is not built
 yet. Refused writes change nothing, and error
-reads return 0. Address bits 1:0 are ignored.
+reads return 0. Address bits 1:0 are ignored in every register and window.
 
 Register types follow the Register Type Description of the SD Host
 Controller Specification:
@@ -743,8 +767,8 @@ Global registers
    * - 0x04C
      - ``ELEM_EN``
      - RW
-     - all ones
-     - bit ``e`` enables element ``e``
+     - 2^N_ELEM - 1
+     - bit ``e`` enables element ``e``, bits from ``N_ELEM`` on reserved
    * - 0x050
      - ``CMD_TS_LO``
      - RW
@@ -796,8 +820,9 @@ Global registers
      - ``LATE_CMD``
      - RO
      - 0
-     - 1:0 kind, 5:4 beam, 8 immediate, 17:16 source (0 software, 1
-       handover, 2 tracker)
+     - 1:0 kind, 5:4 beam field as posted (``CMD_CTRL.BEAM`` for a software
+       push of any kind), 8 immediate, 17:16 source (0 software, 1 handover,
+       2 tracker)
    * - 0x078
      - ``LAST_INS_NOW_LO``
      - RO
@@ -892,7 +917,10 @@ Beam ``b`` starts at 0x100 + 0x40 b.
      - ``NCO_FREQ``
      - RO
      - 0
-     - frequency word as applied
+     - running frequency, bits 55:24 of ``f[now + 15]`` for the cycle whose
+       values the read returns. It moves with a nonzero rate (a load of
+       ``F`` = 0x00100000 and ``R`` = 2^24 at ``T`` reads 0x00100014 for
+       cycle ``T + 5``)
    * - 0x04
      - ``NCO_RATE``
      - RO
@@ -911,13 +939,14 @@ Beam ``b`` starts at 0x100 + 0x40 b.
    * - 0x10
      - ``SHIFT0``
      - RW, shadow rule
-     - 0
-     - 4:0 output shift of bank 0
+     - 0x00800700
+     - 4:0 ``SHIFT`` (receive output shift), 12:8 ``TX_SHIFT`` and 23:16
+       ``TX_MANT`` (transmit gain), of bank 0
    * - 0x14
      - ``SHIFT1``
      - RW, shadow rule
-     - 0
-     - 4:0 output shift of bank 1
+     - 0x00800700
+     - the same for bank 1
    * - 0x18
      - ``OUT_SAT_CNT``
      - RO
@@ -1063,10 +1092,10 @@ Element ``e`` starts at 0x800 + 0x40 e.
 After reset ``X`` of element ``e`` is ``(e - (N_ELEM - 1)/2)/2``, a line of
 elements half a wavelength apart centred on the origin, and ``Y`` is 0.
 
-``DC``, ``GAIN``, ``SKEW``, ``ELEM_EN`` and ``MAST_IDX`` are static
-settings. Samples presented in the cycle ``BVALID`` rises or later use the
-new value, and samples up to ``L_RX`` cycles older may use either. Change
-them while the receive path is idle when every sample must be predictable.
+``DC``, ``GAIN``, ``SKEW`` and ``ELEM_EN`` are static settings. Samples
+presented in the cycle ``BVALID`` rises or later use the new value, and
+samples up to ``L_RX`` cycles older may use either. Change them while the
+receive path is idle when every sample must be predictable.
 
 Coefficient banks
 ~~~~~~~~~~~~~~~~~
@@ -1252,7 +1281,7 @@ the event's ``INT_STAT`` bit would read 1.
    * - ``SEQ_STATUS`` 4:0
      - an insertion accepted from any source, an apply that removes
        entries, a cancel
-     - ``J``, the apply cycle, the load cycle or the first cycle of the
+     - ``J``, the apply cycle, the load cycle or the second cycle of the
        control-plane reset
    * - ``SEQ_STATUS`` 8, 11:9
      - the judgement of a software push
@@ -1298,7 +1327,8 @@ Requests that meet
      - handover, then tracker, then software, one a cycle
    * - Insertion and apply in one cycle
      - both happen, an inserted entry is never applied in the cycle it is
-       judged
+       judged. An entry still counts as queued in its apply cycle, so with
+       16 entries queued the insertion is refused as full
    * - Insertion and the cancel of a timestamp load in one cycle
      - the load cancels what was queued before that cycle. The insertion
        judged in the load cycle uses the new ``now`` and stays, unless it
@@ -1500,29 +1530,11 @@ either.
 Transmit gain registers
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The transmit gain of each bank sits beside the receive output shift in
-``SHIFT0`` and ``SHIFT1`` of the beam, and follows the same shadow rule:
-writes reach only the shadow of a beam in the free state, and any other write
-gets ``SLVERR`` and changes nothing.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Type
-     - Reset
-     - Fields
-   * - 0x10
-     - ``SHIFT0``
-     - RW, shadow rule
-     - 0x00800700
-     - 4:0 ``SHIFT`` of bank 0, 12:8 ``TX_SHIFT``, 23:16 ``TX_MANT``
-   * - 0x14
-     - ``SHIFT1``
-     - RW, shadow rule
-     - 0x00800700
-     - the same for bank 1
+The transmit gain of each bank (``TX_SHIFT`` and ``TX_MANT``) sits beside
+the receive output shift in the beam's ``SHIFT0`` and ``SHIFT1`` (see
+Per-beam registers), and follows the same shadow rule: writes reach only
+the shadow of a beam in the free state, and any other write gets ``SLVERR``
+and changes nothing.
 
 Each field is written when the ``WSTRB`` bit of its byte is set, so you can
 write the receive shift and the transmit gain together or separately. The
@@ -1596,9 +1608,9 @@ them through the window at 0x2000, one sample per word:
 
 ``WSTRB`` is honoured, so a write replaces only the strobed bytes (the
 correlator reads the word, merges the bytes and writes it back). The
-contents are kept by every soft reset and are unknown after power-up. A
-window reads sample ``k`` of its slot as ``s[k]`` for ``0 <= k < LEN`` and
-uses ``s[k] = 0`` for every other ``k``.
+contents are kept by every reset, ``rst_n`` included, and are unknown after
+power-up. A window reads sample ``k`` of its slot as ``s[k]`` for
+``0 <= k < LEN`` and uses ``s[k] = 0`` for every other ``k``.
 
 A lane reads its slot for ``LEN`` consecutive cycles in each sequence, and
 these reads have priority. A register access that meets them waits, so an
@@ -1660,12 +1672,14 @@ order:
 
 A window is open from the cycle after it is taken until its last result is
 reported. It holds its slot until the last sample of its second sequence has
-been read. A window whose first sample is no longer ahead, because ``T0`` was
-less than ``now + 4`` when it was taken or because a timestamp load moved the
-tags past it, is dropped in the cycle after it is taken (or when the tags
-pass it) and counts as skipped. After such a drop ``TRAIN_SKIP`` reads 1
-four cycles after the request was taken, and after a judged skip or refusal
-its bit reads 1 two cycles after (see Interrupts).
+been read, through the cycle where ``now`` is ``T0 + SP + L + 43``, and
+another lane's request for the slot is taken from ``T0 + SP + L + 44`` (no
+timestamp load in between). A window whose first sample is no longer ahead,
+because ``T0`` was less than ``now + 4`` when it was taken or because a
+timestamp load moved the tags past it, is dropped in the cycle after it is
+taken (or when the tags pass it) and counts as skipped. After such a drop
+``TRAIN_SKIP`` reads 1 four cycles after the request was taken, and after a
+judged skip or refusal its bit reads 1 two cycles after (see Interrupts).
 Two skips in one cycle give one event.
 
 ``BUSY`` (``train_busy``) stays set from the window until the beam's result
@@ -1680,15 +1694,24 @@ Tags and samples
 
 ``x_e[t]`` is the aligned element sample of tag ``t`` as in Element ingest,
 and ``r_b[t]`` is the rotator output of physical beam ``b`` for tag ``t`` (the
-sample before the beam map). A sample counts as zero when it is invalid,
-including every sample that arrives while the receive path is in reset. A
-lane keeps running through a receive reset and uses those zeros. Tags are
-counted from ``T0``, sample by sample, so a timestamp load during an open
-window does not move it: the second sequence starts ``SP`` samples after the
-first whatever the tags do. A load only decides whether an armed window's
-first sample is still ahead. While a load is pending, and until its new tags
-reach the correlator, an armed window is not judged passed, so a window
-requested in the new time base before a backward load waits for its tag.
+sample before the beam map). A sample counts as zero when it is invalid. A
+lane keeps running through a receive reset and uses zeros for the samples
+that the reset clears. For a receive reset whose first cycle is ``c`` these
+are the beam samples presented from ``c - 25`` and the element samples
+presented from ``c - 6``, both through ``c + RST_LEN - 1``. The element rule
+holds for the channel vector and the snapshots alike, so a snapshot row
+whose tag was presented from ``c + N_TAP - 7`` to ``c + RST_LEN - 1`` is
+zero (from ``c - 6`` at ``N_TAP`` 1 and from ``c - 4`` at ``N_TAP`` 3), and a
+row whose taps straddle either end of that range is zero in the taps inside
+it.
+
+Tags are counted from ``T0``, sample by sample, so a timestamp load during
+an open window does not move it: the second sequence starts ``SP`` samples
+after the first whatever the tags do. A load only decides whether an armed
+window's first sample is still ahead. While a load is pending, and until its
+new tags reach the correlator, an armed window is not judged passed, so a
+window requested in the new time base before a backward load waits for its
+tag.
 
 A window uses these tags:
 
@@ -1978,12 +2001,17 @@ a request for each such beam, with
    T0   = B + TRAIN_OFFSET[b]          TRAIN_OFFSET unsigned
    slot = BEAM_CFG.TRAIN_SLOT[b]
 
-and no lag load. It presents them one per cycle, lowest beam first. The first
-is presented in the cycle where ``now`` is ``B + 3``, and each is held until
-it is taken. Keep ``TRAIN_OFFSET`` at 10 or more, so that every beam's window
-is still ahead when its request is taken. A boundary
-that comes while requests are still waiting replaces them, and a change to
-``CTRL.AUTO`` or ``RESET.CTL`` drops them.
+and no lag load. For the boundary of a ``frame_sync`` that starts a
+timestamp load, ``B`` is ``TS_LOAD``. The timer presents the requests one per
+cycle, lowest beam first. The first is presented in the cycle where ``now``
+is ``B + 3``, and each is held until it is taken. Keep ``TRAIN_OFFSET`` at 10
+or more, so that every beam's window is still ahead when its request is
+taken.
+
+A new boundary ``B'`` is noted in cycle ``B' + 1``. The request presented in
+that cycle is still taken, the requests not yet presented are replaced, and
+the first request of ``B'`` is presented at ``B' + 3``. A change to
+``CTRL.AUTO`` or ``RESET.CTL`` drops every waiting request.
 
 Interrupt events
 ~~~~~~~~~~~~~~~~
@@ -2184,8 +2212,7 @@ Accuracy
 The solver works in block floating point with 24-bit mantissas. The
 snapshots and the loaded triangle of a beam share one exponent, chosen from
 ``E`` and ``LOAD`` so that no triangle entry can overflow. The intermediate
-vectors of the two triangular solves carry one exponent per element, so their
-precision does not depend on how far the loading bounds their size, and the
+vectors of the two triangular solves carry one exponent per element, and the
 weights share one exponent again. The solver is designed for a relative
 weight error
 
@@ -2195,12 +2222,24 @@ weight error
 
 against a float64 evaluation of the formulas above on the same snapshots,
 channel vector, ``LOAD`` and ``N_ELEM``, for ``LOAD`` from its reset value
-2^-8 up. The same bound holds for ``q``. Below 2^-8 the error grows as the
-loading falls, because the triangle's condition number grows: at 2^-12
-(register value 1), 32 elements and three 31 dB interferers it reaches
+2^-8 up and a mast at an element SNR of 20 dB or less, the envelope of the
+SINR requirement. The same bound holds for ``q``. Below 2^-8 the error grows
+as the loading falls, because the triangle's condition number grows: at
+2^-12 (register value 1), 32 elements and three 31 dB interferers it reaches
 2^-9.7. With ``LOAD`` = 0 the covariance must be full rank, the bound does
 not hold, and an ill-conditioned covariance falls back for the exponent
 range.
+
+A strong, clean mast, whose channel vector lies along the largest
+eigenvector of ``R``, is the exception. The precision of the intermediate
+vectors then depends on how far the loading bounds their size, and the
+relative weight error stays within 2^-5 at every size up to 32 elements. At
+``LOAD`` 2^-8, a mast of amplitude 20,000 per element with noise of 30 rms
+gave errors up to 2^-9.8 at 4 elements, 2^-7.4 to 2^-7.7 at 16, and 2^-6.2
+to 2^-5.8 at 23 and 32 elements (the last two measured by the solver
+testbench). With one to three 30 dB interferers added the errors reached
+2^-7.4. In the cases measured at 4 and 16 elements the output SINR stayed
+within 0.01 dB of the float64 MVDR on the same snapshots and loading.
 
 The solver's own testbench measured relative errors from 2^-18.8 to 2^-10.7
 with ``LOAD`` at its reset value, over random covariances at 4, 8, 16, 23 and
@@ -2288,9 +2327,10 @@ Soft reset
 
 A control-plane soft reset clears every queued and running solve and every
 finished result that waits for the generator, and no result is reported for
-them. ``TRAIN_STAT`` and the weights window keep the
-last reported result. A training result that arrives during the reset is
-dropped.
+them. It also discards every operation in flight in the solver's pipelines,
+so no result of a cleared solve is written after the reset. ``TRAIN_STAT``
+and the weights window keep the last reported result. A training result that
+arrives during the reset is dropped.
 
 Reciprocal unit
 ~~~~~~~~~~~~~~~
@@ -2366,10 +2406,10 @@ Settings
      - per-element transmit gain, unsigned Q2.14
    * - ``SHIFT0``, ``SHIFT1``
      - beam 0x10, 0x14
-     - 12:8 ``TX_SHIFT``, 23:16 ``TX_MANT``
-     - 0
+     - ``TX_SHIFT``, ``TX_MANT``
+     - see Per-beam registers
      - transmit gain of the bank, written by the generator with the receive
-       shift in 4:0
+       shift
    * - ``INT_STAT``
      - global 0x20
      - 17 ``WEIGHTS_READY``
