@@ -266,7 +266,7 @@ module lsbf_seq_apply_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) late_rule |-> !accept);
 
   a_late_reported :
-  assert property (@(posedge clk) disable iff (!rst_n) late_rule |=>
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) late_rule |=>
       rsp_valid && rsp_refused &&
       (rsp_reason == `LSBF_REASON_LATE || rsp_reason == `LSBF_REASON_INVALID ||
                rsp_reason == `LSBF_REASON_STALE));
@@ -397,7 +397,7 @@ module lsbf_seq_apply_sva #(
   // verilog_format: off
   property p_applied_on_time;
     logic [ENT_W-1:0] entry;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
     (accept, entry = take_entry) |=>
         waiting(entry, store, ts_now, load_next, cancel_all) [* 0:$] ##1
         (cancel_all || (held(entry, store) && due(entry, ts_now, load_next, cancel_all)));
@@ -406,7 +406,7 @@ module lsbf_seq_apply_sva #(
   // Apply every entry that leaves the queue in the next cycle
   property p_leaving_applied(int slot);
     logic [ENT_W-1:0] entry;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
     (queue_valid_reg[slot] &&
          due(queue_entry_reg[slot*ENT_W+:ENT_W], ts_now, load_next, cancel_all),
      entry = queue_entry_reg[slot*ENT_W+:ENT_W]) |=> applied(entry, overridden(entry), apply_out);
@@ -587,6 +587,7 @@ module lsbf_shadow_owner_sva #(
   logic [N_BEAM-1:0] master_q;
   logic [N_BEAM-1:0] free_q;
   logic [N_BEAM-1:0] hold_q;
+  logic [1:1] rst_n_past;
 
   // Judge each beam's writers against its shadow state and the generator's hold
   // A software coefficient reaches the bank a cycle after its judgement, so it is
@@ -612,12 +613,15 @@ module lsbf_shadow_owner_sva #(
     master_q    <= master_sel;
     free_q      <= shadow_free;
     hold_q      <= gen_hold;
+    rst_n_past  <= rst_n;
   end
 
 `ifdef FORMAL
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && rst_n_past[1]) begin
       f_sw_coef_owner : assert (&sw_coef_ok);
+    end
+    if (rst_n) begin
       f_sw_shift_owner : assert (&sw_shift_ok);
       f_gen_owner : assert (&gen_ok);
       f_gen_ready_free : assert ((gen_ready & ~(shadow_free & gen_busy)) == '0);
@@ -629,7 +633,7 @@ module lsbf_shadow_owner_sva #(
   end
 `else
   a_sw_coef_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) &sw_coef_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1])) &sw_coef_ok);
 
   a_sw_shift_owner :
   assert property (@(posedge clk) disable iff (!rst_n) &sw_shift_ok);

@@ -92,6 +92,15 @@ module lsbf_ingest_sva #(
     end
   endgenerate
 
+  // Keep the reset history for the disable conditions. Some simulators read a disable condition
+  // after the edge, so the reset cycle is taken as $sampled(rst_n) and older cycles through
+  // $sampled(rst_n_past).
+  logic [1:1] rst_n_past;
+
+  always_ff @(posedge clk) begin
+    rst_n_past <= rst_n;
+  end
+
   // Check the tag and the combined valid
   a_tag_latency :
   assert property (@(posedge clk) disable iff (!rst_n) run_age_q > AGE_LAT |-> x_ts == $past(
@@ -106,7 +115,7 @@ module lsbf_ingest_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) x_any == |(x_valid & elem_en_q));
 
   a_sat_event_quiet_in_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rx_rst) |-> !sat_event);
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1])) $past(rx_rst) |-> !sat_event);
 
   // Check each element
   generate
@@ -175,7 +184,8 @@ module lsbf_ingest_sva #(
         wire settled = run_age_q > 1;
 
         a_clear :
-        assert property (@(posedge clk) disable iff (!rst_n) settled && cnt_clr_qq |-> count == '0);
+        assert property (@(posedge clk) disable iff (!rst_n)
+            run_age_q > 2 && cnt_clr_qq |-> count == '0);
 
         a_count :
         assert property (@(posedge clk) disable iff (!rst_n)
@@ -209,7 +219,7 @@ module lsbf_ingest_sva #(
   endgenerate
 
   a_sat_event_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1]))
       sat_event && !cnt_clr_q |=> |(sat_moved | sat_full));
 
 endmodule

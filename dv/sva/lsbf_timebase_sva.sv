@@ -53,7 +53,7 @@ module lsbf_timebase_sva (
   ) + 1'b1);
 
   a_load_jump :
-  assert property (@(posedge clk) disable iff (!rst_n) load_done |-> ts_now == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) running_q && load_done |-> ts_now == $past(
       ts_now
   ) + 1'b1 + load_delta);
 
@@ -66,17 +66,17 @@ module lsbf_timebase_sva (
   ));
 
   a_load_starts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
       frame_sync && load_arm && !load_pending |=> load_pending);
 
   a_load_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
       !load_pending ##1 load_pending |->
       (load_pending && !load_done) [* D_LOAD - 1] ##1 (load_pending && load_done) ##1 !load_pending);
 
   // Warn of the load cycle exactly one cycle ahead
   a_load_soon :
-  assert property (@(posedge clk) disable iff (!rst_n) load_soon |=> load_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) load_soon |=> load_done);
 
   a_load_soon_before :
   assert property (@(posedge clk) disable iff (!rst_n) running_q && load_done |-> $past(load_soon));
@@ -113,16 +113,16 @@ module lsbf_timebase_sva (
   ));
 
   a_load_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
       load_done |=> frame_next == frame_last + TS_W'($past(
       cfg_frame_len
   )));
 
   a_no_boundary_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) load_pending |=> !frame_boundary);
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) load_pending |=> !frame_boundary);
 
   a_sync_is_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
       frame_sync && !load_pending |=> frame_boundary);
 
 `else

@@ -36,9 +36,18 @@ module lsbf_tracker_sva #(
   logic quiet;
   assign quiet = !rst_n || ctl_rst;
 
+  // Keep the reset history for the disable conditions. Some simulators read a disable condition
+  // after the edge, so the reset cycle is taken as $sampled(rst_n) and older cycles through
+  // $sampled(rst_n_past).
+  logic [1:1] rst_n_past;
+
+  always_ff @(posedge clk) begin
+    rst_n_past <= rst_n;
+  end
+
   // Hold a load and its fields until taken
   a_req_hold :
-  assert property (@(posedge clk) disable iff (quiet)
+  assert property (@(posedge clk) disable iff (quiet || !$sampled(rst_n))
       req_valid && !req_ready |=> req_valid && $stable(
       req_beam
   ) && $stable(
@@ -58,7 +67,7 @@ module lsbf_tracker_sva #(
   assert property (@(posedge clk) disable iff (quiet) req_valid |-> req_ts >= ts_now + D_MIN);
 
   a_req_not_in_load :
-  assert property (@(posedge clk) disable iff (quiet) $rose(req_valid) |-> !$past(load_pending));
+  assert property (@(posedge clk) disable iff (quiet || !$sampled(rst_n_past[1])) $rose(req_valid) |-> !$past(load_pending));
 
   // Keep every mode code defined
   generate
@@ -100,7 +109,10 @@ module lsbf_tracker_sva #(
   logic [TS_W-1:0] job_last;
 
   always_ff @(posedge clk) begin
-    if (job_start) begin
+    if (!rst_n) begin
+      job_known  <= 1'b0;
+      job_inside <= 1'b0;
+    end else if (job_start) begin
       job_known  <= seen_known[pick_beam];
       job_inside <= seen_inside[pick_beam];
       job_first  <= seen_first[pick_beam];
@@ -137,7 +149,7 @@ module lsbf_tracker_sva #(
     );
 
   a_move_checked :
-  assert property (@(posedge clk) disable iff (quiet) (move_reg & ~$past(check_reg)) == '0);
+  assert property (@(posedge clk) disable iff (quiet || !$sampled(rst_n_past[1])) (move_reg & ~$past(check_reg)) == '0);
 
   c_moved :
   cover property (@(posedge clk) disable iff (quiet) move_reg != '0);
