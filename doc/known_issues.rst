@@ -358,6 +358,13 @@ Weaknesses
        specification does not promise there. Only ``cov_fallback_unloaded``
        trains without loading at the top level, and its covariance is
        singular.
+   * - Solver accuracy for a strong, clean mast
+     - The interface specification bounds the weight error of a strong,
+       clean mast by 2^-5, from runs of the solver testbench at 4, 16, 23
+       and 32 elements that are not in its list. No listed test trains such
+       a mast, and the reference model and the solver testbench hold every
+       result to the 2^-10 bound of a mast at 20 dB element SNR or less, so
+       a result between the two bounds would fail them.
    * - Channel vector off the correlation peak
      - When the mast arrives between two lags, ``h`` and ``phi_meas1`` are
        taken on the slope of the training sequence's correlation. The
@@ -381,8 +388,9 @@ Weaknesses
        cycle that the interface specification gives. Three cases stay open.
        A receive saturation of a sample that a receive reset meets in
        flight, or whose static settings change in flight, may or may not
-       set ``RX_SAT``. ``FRAME_NEXT`` has no specified cycle, so it is
-       accepted in the cycle after a boundary or the one after that. The
+       set ``RX_SAT``. ``FRAME_NEXT`` is accepted in the cycle after a
+       boundary or the one after that, which is looser than the cycle that
+       the interface specification gives. The
        bits of the adaptive loop (``TRAIN_SKIP``, ``SLOT_CONFLICT``,
        ``WEAK_TRAIN``, ``FALLBACK`` and ``WEIGHTS_READY``, once a training
        window or re-steer has been requested) are not predicted in manual
@@ -430,7 +438,10 @@ Weaknesses
        ``ELEM_EN``, ``MAST_IDX``, ``TX_CONJ`` or ``TX_CAL`` are checked
        against the old or the new value of each setting and element (of each
        beam for ``TX_CONJ`` and ``MAST_IDX``), and from the ``BVALID`` cycle
-       on against the new one (``rx_static_live``, ``tx_static_live``). The
+       on against the new one (``rx_static_live``, ``tx_static_live``).
+       ``MAST_IDX`` is not a static setting, and the interface specification
+       gives its value exactly (the one in ``BEAM_CFG`` in the cycle the
+       sample leaves), so for it this check is looser than the rule. The
        ingest counters and ``RX_SAT`` of those samples are checked against
        bounds only. A log longer than one check window leaves them
        unchecked, and a tag with more than 2^16 combinations is counted as

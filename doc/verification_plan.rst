@@ -251,8 +251,9 @@ design from random register values.
        ``rx_counter_saturation``
    * - Random traffic, random start state, parameter sweep
      - ``rx_random``, ``rx_random_rinit``, ``rx_sweep``
-   * - ``DC``, ``GAIN``, ``SKEW``, ``ELEM_EN`` and ``MAST_IDX`` changed
-       under traffic, every in-flight sample old or new per setting
+   * - The static settings ``DC``, ``GAIN``, ``SKEW`` and ``ELEM_EN``, and
+       ``MAST_IDX``, changed under traffic, every in-flight sample old or new
+       per setting
      - ``rx_static_live``
    * - Timed command boundary, immediates, bursts, full queue, invalid
        commands
