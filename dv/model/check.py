@@ -167,11 +167,11 @@ def compare_writes(prediction, tally):
         if resp is None:
             tally.skip("write responses to addresses the specification leaves open")
         elif resp == "none":
-            tally.fail(event.cycle, "write %#06x" % event.addr,
+            tally.fail(event.cycle, "write %#06x" % event.byte_addr,
                        "no response while rst_n is low", resp_name(event.resp))
         elif resp != event.resp:
             tally.fail(event.cycle, "write %#06x data %#x strb %x" % (
-                event.addr, event.data, event.strb), resp_name(resp), resp_name(event.resp))
+                event.byte_addr, event.data, event.strb), resp_name(resp), resp_name(event.resp))
         else:
             tally.ok()
 
@@ -179,7 +179,7 @@ def compare_writes(prediction, tally):
 def compare_reads(prediction, tally):
     for read in prediction.reads:
         event = read.event
-        label = "read %#06x%s" % (event.addr, " " + read.note if read.note else "")
+        label = "read %#06x%s" % (event.byte_addr, " " + read.note if read.note else "")
         if read.resp is None:
             tally.skip("reads of addresses the specification leaves open")
             continue

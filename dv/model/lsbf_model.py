@@ -721,7 +721,9 @@ class Event:
                  line=0):
         self.kind = kind
         self.cycle = cycle
-        self.addr = addr
+        # The block ignores address bits 1:0, so every access is judged at its word address
+        self.addr = addr & ~3
+        self.byte_addr = addr
         self.data = data
         self.strb = strb
         self.resp = resp
@@ -1151,8 +1153,6 @@ class ControlModel:
 
     def decode(self, addr):
         params = self.params
-        if addr & 3:
-            return ("unchecked", "unaligned address")
         adapt_where = adapt_model.decode(addr, params)
         if adapt_where is not None:
             return adapt_where
