@@ -179,6 +179,7 @@ logic [31:0] ctl_shift[2][N_BEAM];
 // Timing learnt from the block
 int ctl_push_lat = -1;
 int ctl_write_lat = -1;
+int ctl_read_lat = -1;
 int ctl_judge_offset = -1;
 
 // Last command loaded and the judgement of the last push
@@ -398,6 +399,28 @@ task automatic ctl_learn_write_lat();
   ctl_write_lat = int'(longint'(b_last_cyc) - longint'(start));
   if (resp !== CTL_OKAY) $error("[%0d] ctl: W1C of nothing got response %0d", b_last_cyc, resp);
   $display("[%0d] ctl: write latency %0d cycles from the call to BVALID", cyc_now(), ctl_write_lat);
+endtask
+
+// Start a read so that RVALID should rise in a given cycle, using the learnt read latency
+task automatic ctl_rd_timed(input logic [15:0] addr, output logic [31:0] data,
+                            input longint unsigned r_cycle);
+  logic [1:0] resp;
+  if (ctl_read_lat < 0) ctl_learn_read_lat();
+  ctl_wait_until(r_cycle - ctl_read_lat, "timed read");
+  axil_read(addr, data, resp);
+  if (resp !== CTL_OKAY) $error("[%0d] ctl: timed read %04h response %0d", r_last_cyc, addr, resp);
+endtask
+
+// Measure the read latency with a read of ID
+task automatic ctl_learn_read_lat();
+  longint unsigned start;
+  logic [31:0] data;
+  logic [1:0] resp;
+  start = cyc_now();
+  axil_read(CTL_REG_ID, data, resp);
+  ctl_read_lat = int'(longint'(r_last_cyc) - longint'(start));
+  if (resp !== CTL_OKAY) $error("[%0d] ctl: read of ID got response %0d", r_last_cyc, resp);
+  $display("[%0d] ctl: read latency %0d cycles from the call to RVALID", cyc_now(), ctl_read_lat);
 endtask
 
 function automatic logic [15:0] ctl_beam_reg(int beam, logic [15:0] offset);
@@ -1618,7 +1641,8 @@ endtask
 
 // rst_n in mid traffic across a swap, an NCO load and a map change
 
-task automatic ctl_test_rst_n(input bit check_initial);
+task automatic ctl_test_rst_n(input bit check_initial, input int low_cycles = 7,
+                              input bit soft_first = 0);
   logic [63:0] t;
   logic [31:0] data;
   logic [1:0] wresp;
@@ -1630,6 +1654,16 @@ task automatic ctl_test_rst_n(input bit check_initial);
 
   // Bank 1 active, bank 0 zero, so either reading of the banks after rst_n agrees
   ctl_bringup(1, 10);
+
+  // Run each soft reset to its end first
+  if (soft_first) begin
+    for (int r = 0; r < 3; r++) begin
+      ctl_wr(CTL_REG_RESET, 32'd1 << r);
+      wait_cycles(CTL_RST_LEN + CTL_L_RX + 8);
+    end
+    ctl_expect(CTL_REG_RESET, 32'd0, '1, "RESET before rst_n");
+    $display("[%0d] ctl: receive, transmit and control-plane resets done", cyc_now());
+  end
   for (int b = 0; b < N_BEAM; b++) ctl_write_shadow(b, 2, '0, 0);
   elem_random(100);
   expect_outputs_per_valid(1);
@@ -1649,7 +1683,7 @@ task automatic ctl_test_rst_n(input bit check_initial);
   // rst_n, and a write and a read in the first cycle after it; samples stay below full scale
   // from here so the ingest counters keep their reset value
   elem_const({16'd300, 16'hFF00});
-  drive_rst_n(7);
+  drive_rst_n(low_cycles);
   high_cyc = cyc_now();
   ctl_nav_low = '{high_cyc, high_cyc};
   ctl_nav_high = '{high_cyc + 1, high_cyc + 30};
@@ -1960,6 +1994,150 @@ task automatic ctl_test_rst_ctl();
   // The shadow takes a new bank and a new swap
   ctl_write_shadow(0, 1, '0, 9);
   ctl_swap_in(32'd1, 0, 100);
+  wait_cycles(100);
+endtask
+
+// A soft reset written again in the cycles around the end of the first one
+
+function automatic bit ctl_reset_expected(longint unsigned x, longint unsigned start,
+                                          longint unsigned again, bit taken);
+  if (x >= start && x <= start + CTL_RST_LEN - 1) return 1;
+  return taken && x >= again && x <= again + CTL_RST_LEN - 1;
+endfunction
+
+// One write of a reset bit in cycle c, and a second in c + gap unless gap is 0. RESET is read
+// every eight cycles from x0 on, shifted by phase.
+task automatic ctl_rst_again_case(input int r, input int gap, input int phase,
+                                  ref bit sampled[80]);
+  logic [31:0] data;
+  logic [31:0] expected;
+  longint unsigned start;
+  longint unsigned again;
+  longint unsigned last;
+  longint unsigned x;
+  longint unsigned x0;
+  bit ports;
+  bit taken;
+  int k;
+  string what;
+
+  what  = $sformatf("reset %0d written again %0d cycles later, phase %0d", r, gap, phase);
+  if (gap == 0) what = $sformatf("reset %0d written once, phase %0d", r, phase);
+  start = cyc_now() + 40;
+  again = start + gap;
+  taken = gap >= CTL_RST_LEN;
+  last  = taken ? again : start;
+  ports = phase == 0;
+
+  // Plan the port checks of this reset, once for each gap
+  if (ports && r == 0) begin
+    ctl_quiet_hits = 0;
+    ctl_quiet_lo   = start + 1;
+    ctl_quiet_hi   = last + CTL_RST_LEN + CTL_L_RX - 1;
+  end else if (ports && r == 1) begin
+    ctl_tx_low  = '{start, last + CTL_RST_LEN - 1};
+    ctl_tx_high = '{last + CTL_RST_LEN, last + CTL_RST_LEN + 30};
+  end else if (ports && r == 2) begin
+    ctl_nav_low  = '{start, last + CTL_RST_LEN - 1};
+    ctl_nav_high = '{last + CTL_RST_LEN, last + CTL_RST_LEN + 30};
+  end
+
+  // Write the bit once or twice
+  ctl_wr_at(CTL_REG_RESET, 32'd1 << r, start, {what, ", first write"});
+  if (gap > 0) ctl_wr_at(CTL_REG_RESET, 32'd1 << r, again, {what, ", second write"});
+
+  // Read RESET only after the last write, because a read that meets a write can delay it.
+  // Each value is judged at the cycle it shows.
+  x0 = (gap == 0) ? start + CTL_RST_LEN - 1 : again + 4;
+  for (int j = 0; j < 4; j++) begin
+    ctl_rd_timed(CTL_REG_RESET, data, x0 + 3 + longint'(phase + 8 * j));
+    x = longint'(r_last_cyc) - 3;
+    expected = 32'(ctl_reset_expected(x, start, again, taken)) << r;
+    if (x >= start && x < start + 80) sampled[x-start] = 1;
+    if (data !== expected)
+      $error(
+          "[%0d] ctl: %s: RESET %08h in cycle c + %0d (c = %0d), expected %08h",
+          r_last_cyc,
+          what,
+          data,
+          x - start,
+          start,
+          expected
+      );
+  end
+  ctl_wait_until(last + CTL_RST_LEN + CTL_L_RX + 40, "end of the resets");
+
+  // Receive output stops and resumes with the first sample after the last reset
+  if (ports && r == 0) begin
+    if (ctl_quiet_hits != 0)
+      $error(
+          "[%0d] ctl: %s: %0d outputs in cycles %0d to %0d",
+          cyc_now(),
+          what,
+          ctl_quiet_hits,
+          ctl_quiet_lo,
+          ctl_quiet_hi
+      );
+    for (int p = 0; p < N_BEAM; p++) begin
+      k = ctl_rec_find(p, ctl_now_at(last + CTL_RST_LEN));
+      if (k < 0 || ctl_rec_cyc[p][k] != last + CTL_RST_LEN + CTL_L_RX)
+        $error(
+            "[%0d] ctl: %s: port %0d first output after the reset in cycle %0d, expected %0d",
+            cyc_now(),
+            what,
+            p,
+            k >= 0 ? ctl_rec_cyc[p][k] : 0,
+            last + CTL_RST_LEN + CTL_L_RX
+        );
+    end
+    ctl_quiet_lo = 1;
+    ctl_quiet_hi = 0;
+  end
+  ctl_tx_low   = '{1, 0};
+  ctl_tx_high  = '{1, 0};
+  ctl_nav_low  = '{1, 0};
+  ctl_nav_high = '{1, 0};
+  $display("[%0d] ctl: %s, %s", cyc_now(), what, taken ? "second reset run" : "one reset run");
+endtask
+
+task automatic ctl_test_rst_again();
+  int gaps[4] = '{0, CTL_RST_LEN - 1, CTL_RST_LEN, CTL_RST_LEN + 1};
+  int kinds[3] = '{1, 2, 0};
+  int needed[$];
+  bit sampled[80];
+
+  ctl_bringup(1, 10);
+  elem_random(100);
+  expect_outputs_per_valid(1);
+  ctl_rec_start();
+  ctl_wr(CTL_REG_CTRL, 32'h2);
+  if (ctl_write_lat < 0) ctl_learn_write_lat();
+  if (ctl_read_lat < 0) ctl_learn_read_lat();
+  wait_cycles(100);
+
+  // Transmit, control-plane and receive resets, the receive one last because its output
+  // errors are the most numerous
+  foreach (kinds[n]) begin
+    foreach (gaps[g]) begin
+      sampled = '{default: 0};
+      for (int phase = 0; phase < 8; phase++) ctl_rst_again_case(kinds[n], gaps[g], phase, sampled);
+
+      // Make sure the cycles around the end of the last reset were read
+      if (gaps[g] == 0) needed = '{CTL_RST_LEN - 1, CTL_RST_LEN};
+      else if (gaps[g] < CTL_RST_LEN) needed = '{gaps[g] + 4};
+      else needed = '{gaps[g] + CTL_RST_LEN - 1, gaps[g] + CTL_RST_LEN};
+      foreach (needed[i])
+        if (!sampled[needed[i]])
+          $error(
+              "[%0d] ctl: reset %0d, second write after %0d cycles: RESET never read in c + %0d",
+              cyc_now(),
+              kinds[n],
+              gaps[g],
+              needed[i]
+          );
+    end
+  end
+  ctl_expect(CTL_REG_RESET, 32'd0, '1, "RESET after the last reset");
   wait_cycles(100);
 endtask
 
@@ -2915,6 +3093,198 @@ task automatic ctl_test_shadow_gen();
   foreach (order[i]) ctl_gen_case(order[i]);
 endtask
 
+// Address bits 1:0 on every register and window
+
+// Read a word at its aligned address and at the three offsets, and compare
+task automatic ctl_low_read(input logic [15:0] addr, input logic [31:0] mask, input string name,
+                            inout int count);
+  logic [31:0] aligned;
+  logic [31:0] data;
+  logic [1:0] aligned_resp;
+  logic [1:0] resp;
+  axil_read(addr, aligned, aligned_resp);
+  for (int low = 1; low < 4; low++) begin
+    axil_read(addr | 16'(low), data, resp);
+    count++;
+    if (resp !== aligned_resp || (data & mask) !== (aligned & mask))
+      $error(
+          "[%0d] ctl: %s read %04h = %08h response %0d, at %04h %08h response %0d (mask %08h)",
+          r_last_cyc,
+          name,
+          addr | 16'(low),
+          data,
+          resp,
+          addr,
+          aligned,
+          aligned_resp,
+          mask
+      );
+  end
+endtask
+
+// Write at an offset, read back at the aligned address
+task automatic ctl_low_write(input logic [15:0] addr, input int low, input logic [31:0] data,
+                             input logic [31:0] expect_value, input string name);
+  ctl_wr(addr | 16'(low), data);
+  ctl_expect(addr, expect_value, '1, $sformatf("%s written at %04h", name, addr | 16'(low)));
+endtask
+
+task automatic ctl_test_addr_low_bits();
+  ctl_reg_t regs[$];
+  logic [15:0] addr;
+  logic [31:0] mask;
+  logic [31:0] value;
+  logic [31:0] earlier;
+  logic [15:0] last_words[$];
+  string name;
+  int count;
+  int low;
+
+  ctl_reg_table(regs);
+  count = 0;
+
+  // Every global offset, mapped or not
+  for (int a = 0; a < 256; a += 4) begin
+    mask = '1;
+    name = "global hole";
+    foreach (regs[k]) begin
+      if (regs[k].addr == 16'(a)) begin
+        mask = regs[k].fixed;
+        name = regs[k].name;
+      end
+    end
+    ctl_low_read(16'(a), mask, name, count);
+  end
+  $display("[%0d] ctl: global window read at every offset", cyc_now());
+
+  // Every per-beam offset, built beams or not
+  for (int a = 16'h0100; a < 16'h0200; a += 4) begin
+    mask = '1;
+    name = "per-beam word";
+    foreach (regs[k]) begin
+      if (regs[k].addr == 16'(a)) begin
+        mask = regs[k].fixed;
+        name = regs[k].name;
+      end
+    end
+    ctl_low_read(16'(a), mask, name, count);
+  end
+  $display("[%0d] ctl: per-beam window read at every offset", cyc_now());
+
+  // Per-element registers of the built elements and the first word past them
+  foreach (regs[k])
+    if (regs[k].addr >= CTL_ELEM_WINDOW) ctl_low_read(regs[k].addr, regs[k].fixed, regs[k].name, count);
+  ctl_low_read(ctl_elem_reg(0, CTL_ELEM_LAST + 16'd4), '1, "per-element spare word", count);
+  ctl_low_read(ctl_elem_reg(N_ELEM - 1, 16'h3C), '1, "per-element spare word", count);
+  $display("[%0d] ctl: per-element registers read at every offset", cyc_now());
+
+  // Adaptive loop and navigation windows, first and last words
+  for (int w = 0; w < 4; w++) begin
+    ctl_low_read(ctl_mast_reg(0, w), '1, "mast entry 0", count);
+    ctl_low_read(ctl_mast_reg(N_MAST - 1, w), '1, "last mast entry", count);
+  end
+  for (int s = 0; s < 4; s++) begin
+    ctl_low_read(CTL_TRAIN_WINDOW + 16'(1024 * s), '1, "training slot word 0", count);
+    ctl_low_read(CTL_TRAIN_WINDOW + 16'(1024 * s + 4 * 255), '1, "training slot word 255", count);
+  end
+  for (int b = 0; b < N_BEAM; b++) begin
+    ctl_low_read(ctl_hw_reg(CTL_CHAN_WINDOW, b, 0, 0), '1, "channel vector", count);
+    ctl_low_read(ctl_hw_reg(CTL_CHAN_WINDOW, b, N_ELEM - 1, 1), '1, "channel vector", count);
+    ctl_low_read(ctl_hw_reg(CTL_WEIGHT_WINDOW, b, 0, 0), '1, "weight", count);
+    ctl_low_read(ctl_hw_reg(CTL_WEIGHT_WINDOW, b, N_ELEM - 1, 1), '1, "weight", count);
+  end
+  for (int bank = 0; bank < 2; bank++) begin
+    ctl_low_read(ctl_coef_reg(bank, 0, 0, 0, 0), '1, "coefficient", count);
+    ctl_low_read(ctl_coef_reg(bank, N_BEAM - 1, N_ELEM - 1, N_TAP - 1, 1), '1, "coefficient", count);
+  end
+
+  // Read the last word of every window. Snapshot RAMs have no reset value, so the snapshot
+  // window is read only where the build refuses it.
+  last_words = '{16'h00FC, 16'h01FC, 16'h07FC, 16'h0FFC, 16'h1FFC, 16'h2FFC, 16'h37FC, 16'h3FFC,
+                 16'h5FFC, 16'h7FFC};
+  if (N_BEAM < 4 || N_ELEM < 32) last_words.push_back(16'hFFFC);
+  foreach (last_words[n]) ctl_low_read(last_words[n], '1, "last word of a window", count);
+  $display("[%0d] ctl: %0d reads at offsets 1 to 3 done", cyc_now(), count);
+
+  // Writes at an offset act on the aligned register
+  foreach (regs[k]) begin
+    low = 1 + k % 3;
+    addr = regs[k].addr;
+    case (regs[k].access)
+      CTL_RW: begin
+        if (addr == CTL_REG_CTRL) begin
+          ctl_low_write(addr, low, 32'd0, 32'd0, regs[k].name);
+          continue;
+        end else if (addr == CTL_REG_NAV_CTRL) begin
+          value = 32'd3;
+        end else if (addr >= CTL_ELEM_WINDOW && (addr & 16'h3F) == CTL_ELEM_SKEW) begin
+          value = 32'd5;
+        end else if (addr >= CTL_BEAM_WINDOW && addr < CTL_ELEM_WINDOW &&
+                     (addr & 16'h3F) == CTL_BEAM_TRAIN_CFG) begin
+          value = 32'h0006_0080;
+        end else begin
+          value = $urandom;
+        end
+        ctl_low_write(addr, low, value, value & regs[k].field, regs[k].name);
+        ctl_wr(addr, regs[k].reset);
+      end
+      CTL_RO, CTL_HWINIT: begin
+        if (regs[k].fixed == '1) begin
+          ctl_rd(addr, earlier);
+          ctl_low_write(addr, low, ~earlier, earlier, regs[k].name);
+        end
+      end
+      CTL_SHADOW_RW: begin
+        if ((addr & 16'h3F) == CTL_BEAM_SHIFT0) begin
+          ctl_wr(addr | 16'(low), 32'hFFFF_FFFF, CTL_SLVERR);
+          ctl_expect(addr, CTL_SHIFT_RESET, '1, {regs[k].name, " of the active bank"});
+        end else begin
+          value = $urandom;
+          ctl_low_write(addr, low, value, value & CTL_SHIFT_FIELDS, regs[k].name);
+          ctl_wr(addr, CTL_SHIFT_RESET);
+        end
+      end
+      default: ;
+    endcase
+  end
+  $display("[%0d] ctl: registers written at offsets 1 to 3", cyc_now());
+
+  // Refused writes at an offset
+  ctl_wr(16'h00B1, 32'hFFFF_FFFF, CTL_SLVERR);
+  ctl_wr(16'h00BF, 32'hFFFF_FFFF, CTL_SLVERR);
+  ctl_wr(ctl_hw_reg(CTL_CHAN_WINDOW, 0, 0, 0) | 16'd1, 32'hFFFF_FFFF, CTL_SLVERR);
+  ctl_wr(ctl_hw_reg(CTL_WEIGHT_WINDOW, N_BEAM - 1, N_ELEM - 1, 1) | 16'd3, 32'd1, CTL_SLVERR);
+  ctl_expect(ctl_hw_reg(CTL_CHAN_WINDOW, 0, 0, 0), 32'd0, '1, "channel vector after a refused write");
+
+  // Byte strobes keep their lanes at an offset
+  ctl_wr(CTL_REG_CMD_ARG0, 32'h1122_3344);
+  ctl_wr(CTL_REG_CMD_ARG0 | 16'd2, 32'hAABB_CCDD, CTL_OKAY, 4'b0011);
+  ctl_expect(CTL_REG_CMD_ARG0, 32'h1122_CCDD, '1, "CMD_ARG0 strobe 0011 at offset 2");
+  ctl_wr(CTL_REG_CMD_ARG0 | 16'd1, 32'h5566_7788, CTL_OKAY, 4'b1000);
+  ctl_expect(CTL_REG_CMD_ARG0, 32'h5522_CCDD, '1, "CMD_ARG0 strobe 1000 at offset 1");
+  ctl_wr(CTL_REG_CMD_ARG0, 32'd0);
+
+  // Actions started at an offset
+  ctl_wr(CTL_REG_INT_FORCE | 16'd3, 32'h0000_0100);
+  ctl_expect_status(32'h0000_0100, 32'h0000_0100, "after INT_FORCE at offset 3");
+  ctl_wr(CTL_REG_INT_STAT | 16'd2, 32'h0000_0100);
+  ctl_expect_status(32'd0, 32'h0000_0100, "after a W1C at offset 2");
+  ctl_wr(CTL_REG_RESET | 16'd1, 32'd1);
+  ctl_expect_reset_bits(3'b001, longint'(b_last_cyc), "receive reset written at offset 1");
+  wait_cycles(CTL_RST_LEN + 8);
+
+  // Window words written at an offset
+  ctl_low_write(ctl_mast_reg(0, 1), 2, 32'h0012_3456, 32'h0012_3456, "mast entry 0 word 1");
+  ctl_wr(ctl_mast_reg(0, 1), 32'd0);
+  ctl_low_write(CTL_TRAIN_WINDOW + 16'(1024 * 2 + 4 * 7), 3, 32'h8765_4321, 32'h8765_4321,
+                "training slot 2 word 7");
+  ctl_low_write(ctl_coef_reg(1, 0, 0, 0, 0), 1, 32'h0001_2345, 32'h0001_2345,
+                "coefficient of the shadow bank");
+  ctl_wr(ctl_coef_reg(1, 0, 0, 0, 0), 32'd0);
+  ctl_wr(ctl_coef_reg(0, 0, 0, 0, 0) | 16'd2, 32'd1, CTL_SLVERR);
+  wait_cycles(20);
+endtask
+
 task automatic run_ctl_test(input string name, output bit found);
   found = 1;
   $display("[%0d] ctl: test %s starts", cyc_now(), name);
@@ -2929,6 +3299,9 @@ task automatic run_ctl_test(input string name, output bit found);
     "ctl_tsload_lead": ctl_test_tsload_lead();
     "ctl_rst_n": ctl_test_rst_n(0);
     "ctl_rst_rinit": ctl_test_rst_n(1);
+    "ctl_rst_pulse": ctl_test_rst_n(0, 1, 1);
+    "ctl_rst_again": ctl_test_rst_again();
+    "ctl_addr_low_bits": ctl_test_addr_low_bits();
     "ctl_rst_rx": ctl_test_rst_rx();
     "ctl_rst_tx": ctl_test_rst_tx();
     "ctl_rst_ctl": ctl_test_rst_ctl();
