@@ -950,6 +950,188 @@ task automatic adp_test_cmd_inside();
   wait_cycles(500);
 endtask
 
+// A second frame boundary 1 to 4 cycles after the first, in manual mode
+
+localparam int ADP_REPLACE_OFFSET = 40;
+localparam int ADP_PRESENT_LAG = 3;
+
+task automatic adp_test_manual_replace();
+  real power_db[4] = '{0.0, -2.0, -4.0, 1.0};
+  real u[4] = '{-0.4, -0.1, 0.2, 0.5};
+  logic [31:0] mask;
+  logic [31:0] skip;
+  longint first;
+  longint second;
+  longint ready;
+  longint unsigned pulse;
+  int kept;
+
+  mask = 32'((1 << N_BEAM) - 1);
+  elem_plane_clear();
+  adp_scene(N_BEAM, power_db, u, 20.0, ADP_LEVEL_DBFS);
+  for (int b = 0; b < N_BEAM; b++)
+    reg_write(adp_beam(b, ADP_TRAIN_OFFSET), 32'(ADP_REPLACE_OFFSET));
+
+  for (int d = 1; d <= 4; d++) begin
+    reg_write(CTL_REG_INT_STAT, 32'h001F_FFFF);
+
+    // Boundaries B1 and B2 = B1 + d, the masts sending on B2
+    pulse = cyc_now() + 8;
+    mast_frames(longint'(pulse + d), 0, ADP_SPACING);
+    while (cyc_now() < pulse) @(posedge clk);
+    first = longint'(ts_now_model());
+    pulse_frame_sync();
+    while (cyc_now() < pulse + d) @(posedge clk);
+    second = longint'(ts_now_model());
+    pulse_frame_sync();
+
+    // Beam b's request of B1 is presented at B1 + 3 + b. Those presented by B2 + 1 are taken,
+    // the rest are replaced by the requests of B2.
+    kept = 0;
+    for (int b = 0; b < N_BEAM; b++) begin
+      if (first + ADP_PRESENT_LAG + b <= second + 1) begin
+        adp_declare(32'd1 << b, first);
+        kept++;
+      end else begin
+        adp_declare(32'd1 << b, second);
+      end
+    end
+    $display("[%0d] adapt: boundaries %0d and %0d, %0d beams keep the first window", cyc_now(),
+             first, second, kept);
+
+    // A skip only for the beams whose B2 request met their own open window
+    wait_cycles(ADP_PRESENT_LAG + N_BEAM + 20);
+    skip = (kept > 0) ? 32'd1 << ADP_IRQ_TRAIN_SKIP : 32'd0;
+    reg_expect(CTL_REG_INT_STAT, skip, 32'd3 << ADP_IRQ_TRAIN_SKIP);
+    for (int b = 0; b < N_BEAM; b++) reg_expect(adp_beam(b, ADP_TRAIN_STAT), ADP_STAT_BUSY, ADP_STAT_BUSY);
+
+    // Results of the windows, then free every shadow so the next round starts idle
+    adp_collect(mask, 0, ready);
+    reg_write(CTL_REG_SHADOW_CTRL, mask << 8);
+    wait_cycles(20);
+    for (int b = 0; b < N_BEAM; b++) reg_expect(adp_beam(b, ADP_TRAIN_STAT), 32'd0, ADP_STAT_BUSY);
+    wait_cycles(200);
+  end
+endtask
+
+// Control-plane reset as the solver finishes, then a full training
+
+localparam int ADP_SOLVE_LEN = 64;
+localparam int ADP_SOLVE_OFFSET = 60;
+localparam int ADP_SOLVE_SPACING = ADP_SOLVE_LEN + 64;
+
+// Frame pulse in a given cycle, the masts sending both sequences of a short window
+task automatic adp_short_frame_at(input longint unsigned pulse, output longint boundary);
+  mast_frames(longint'(pulse), 0, ADP_SOLVE_SPACING);
+  while (cyc_now() < pulse) @(posedge clk);
+  boundary = longint'(ts_now_model());
+  pulse_frame_sync();
+endtask
+
+// Wait for both sequences of the declared windows, read the results and the solved shadows
+task automatic adp_short_collect(input logic [31:0] mask, output longint ready);
+  longint last;
+  last = 0;
+  for (int b = 0; b < N_BEAM; b++)
+    if (mask[b] && adp_t0[b] + ADP_SOLVE_SPACING + ADP_SOLVE_LEN + 100 > last)
+      last = adp_t0[b] + ADP_SOLVE_SPACING + ADP_SOLVE_LEN + 100;
+  while (longint'(ts_now_model()) < last) @(posedge clk);
+  for (int b = 0; b < N_BEAM; b++) if (mask[b]) adp_read_corr(b, 0);
+  adp_wait_ready(mask, ADP_SOLVE_TIMEOUT, ready);
+  for (int b = 0; b < N_BEAM; b++) if (mask[b]) adp_read_solved(b);
+endtask
+
+// Train the beams of the mask, reset the control plane in cycle pulse + k, then train again
+task automatic adp_rst_solve_round(input logic [31:0] mask, input int k);
+  longint boundary;
+  longint ready;
+  longint unsigned pulse;
+  int state;
+
+  for (int b = 0; b < N_BEAM; b++)
+    reg_write(adp_beam(b, ADP_TRAIN_CFG),
+              (adp_train_cfg(ADP_LAG_MID, mask[b], 0) & ~32'h1FF) | 32'(ADP_SOLVE_LEN));
+
+  // Training cut by the reset
+  pulse = cyc_now() + 4;
+  adp_short_frame_at(pulse, boundary);
+  adp_declare(mask, boundary);
+  ctl_wait_now(boundary + ADP_SOLVE_OFFSET + ADP_SOLVE_SPACING + ADP_SOLVE_LEN + 100);
+  for (int b = 0; b < N_BEAM; b++) if (mask[b]) adp_read_corr(b, 0);
+  ctl_wr_at(CTL_REG_RESET, 32'd4, pulse + longint'(k), $sformatf("control-plane reset at +%0d", k));
+  for (int b = 0; b < N_BEAM; b++) adp_steered[b] = 0;
+  ctl_wait_until(pulse + longint'(k) + RST_LEN + 4, "end of the reset");
+  for (int b = 0; b < N_BEAM; b++) begin
+    reg_expect(adp_beam(b, ADP_TRAIN_STAT), 32'd0, ADP_STAT_BUSY);
+    adp_shadow_state(b, state);
+    if (state != 0)
+      $error("[%0d] adapt: beam %0d shadow state %0d after the reset at +%0d", cyc_now(), b,
+             state, k);
+  end
+
+  // Nothing of the cleared solve comes out later
+  wait_cycles(1500);
+  for (int b = 0; b < N_BEAM; b++) begin
+    adp_shadow_state(b, state);
+    if (state != 0)
+      $error("[%0d] adapt: beam %0d shadow state %0d after a solve cleared at +%0d", cyc_now(),
+             b, state, k);
+  end
+
+  // Full training again, judged by the model
+  adp_short_frame_at(cyc_now() + 4, boundary);
+  adp_declare(mask, boundary);
+  adp_short_collect(mask, ready);
+  $display("[%0d] adapt: reset at frame_sync + %0d, training after it ready in cycle %0d",
+           cyc_now(), k, ready);
+  reg_write(CTL_REG_SHADOW_CTRL, mask << 8);
+  wait_cycles(20);
+endtask
+
+// Reset cycles after frame_sync, in chunks of one list entry each
+function automatic int adp_rst_solve_k(int index);
+  if (N_ELEM == 4) return (index < 14) ? 4498 + index : 4602 + index - 14;
+  return 6907 + index;
+endfunction
+
+function automatic int adp_rst_solve_count();
+  return (N_ELEM == 4) ? 24 : 20;
+endfunction
+
+localparam int ADP_RST_SOLVE_CHUNK = 10;
+localparam int ADP_RST_SOLVE_ALL_BEAMS = 6960;
+
+task automatic adp_test_rst_solve(input int part);
+  real power_db[4] = '{0.0, -2.0, -4.0, 1.0};
+  real u[4] = '{0.05, -0.3, 0.3, 0.6};
+  int offset;
+
+  max_cycles = 1000000;
+  elem_plane_clear();
+  adp_scene(N_BEAM, power_db, u, 15.0, ADP_LEVEL_DBFS);
+
+  // Short windows: LEN 64, TRAIN_SPACING 0 so SP is LEN + 64, the masts centred on the lag
+  reg_write(ADP_REG_TRAIN_SPACING, 32'd0);
+  offset = ADP_SOLVE_OFFSET + ADP_LAG_MID - $rtoi(ADP_DELAY_SAMPLES + 0.5) - ADP_D0;
+  for (int b = 0; b < N_BEAM; b++) begin
+    mast_sequence(b, ADP_SOLVE_LEN, 8000.0);
+    mast_static(b, u[b], 0.0, power_db[b], ADP_DELAY_SAMPLES / ADP_FS, 0.0, ADP_F_REF, offset);
+    for (int k = 0; k < ADP_SOLVE_LEN; k++) reg_write(adp_slot_addr(b, k), mast_train_word(b, k));
+    reg_write(adp_beam(b, ADP_TRAIN_OFFSET), 32'(ADP_SOLVE_OFFSET));
+  end
+
+  // Every built beam with the reset at one cycle, or beam 0 over a chunk of the sweep
+  if (part < 0) begin
+    adp_rst_solve_round(32'((1 << N_BEAM) - 1), ADP_RST_SOLVE_ALL_BEAMS);
+  end else begin
+    if (part * ADP_RST_SOLVE_CHUNK >= adp_rst_solve_count())
+      $fatal(1, "adapt: adapt_rst_solve part %0d is past the sweep of this build", part);
+    for (int i = part * ADP_RST_SOLVE_CHUNK;
+         i < (part + 1) * ADP_RST_SOLVE_CHUNK && i < adp_rst_solve_count(); i++)
+      adp_rst_solve_round(32'd1, adp_rst_solve_k(i));
+  end
+endtask
+
 task automatic run_adapt_test(input string name, output bit found);
   found = 1;
   $display("[%0d] adapt: test %s starts", cyc_now(), name);
@@ -969,6 +1151,11 @@ task automatic run_adapt_test(input string name, output bit found);
     "adapt_txgain": adp_test_txgain();
     "adapt_resteer": adp_test_resteer();
     "adapt_cmd_inside": adp_test_cmd_inside();
-    default: found = 0;
+    "adapt_manual_replace": adp_test_manual_replace();
+    "adapt_rst_solve_beams": adp_test_rst_solve(-1);
+    default: begin
+      found = name.len() == 17 && name.substr(0, 15) == "adapt_rst_solve_";
+      if (found) adp_test_rst_solve(name.substr(16, 16).atoi());
+    end
   endcase
 endtask
