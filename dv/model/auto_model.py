@@ -804,10 +804,10 @@ class SchedulerEvents:
             if open_sure or busy_sure or held_sure:
                 self.state.fail(take, label, "skipped or refused (window open %d, BUSY %d, "
                                 "slot held %d)" % (open_sure, busy_sure, held_sure), "taken")
-            if self.take("corr_skip", take + DROP_LATE + lag, take + DROP_LATE + lag) is not None:
-                if not late_may:
-                    self.state.fail(take, label, "dropped only when T0 < now + %d" % CORR_LATE,
-                                    "dropped at T0 - now = %d" % (t0 - now))
+            # A skip in the drop's cycle belongs to a later request unless this one may be late,
+            # since the events carry no beam. One that no request claims fails as unplaced.
+            if late_may and self.take("corr_skip", take + DROP_LATE + lag,
+                                      take + DROP_LATE + lag) is not None:
                 self.place(IRQ_TRAIN_SKIP, "corr_skip", take + DROP_LATE)
                 self.flight[beam].append((take, take + DROP_LATE))
                 continue
