@@ -146,9 +146,13 @@ module lsbf_regs #(
   // Decode the window
   localparam NW = `LSBF_N_WIN;
 
-  wire [7:0] glb_off = reg_addr[`LSBF_ADDR_GLB_OFF];
-  wire [5:0] beam_off = reg_addr[`LSBF_ADDR_BEAM_OFF];
-  wire [5:0] elem_off = reg_addr[`LSBF_ADDR_ELEM_OFF];
+  // Compare word addresses only
+  // Every bound and register offset below is the address of a word, and the
+  // upper bytes of a window's last word (0xBD to 0xBF, 0xDD to 0xDF) would
+  // otherwise fall past its bound.
+  wire [7:0] glb_off = {reg_addr[7:2], 2'b00};
+  wire [5:0] beam_off = {reg_addr[5:2], 2'b00};
+  wire [5:0] elem_off = {reg_addr[5:2], 2'b00};
   wire in_glb = reg_addr[`LSBF_WIN_GLB_BITS] == `LSBF_WIN_GLB;
   wire in_beam = reg_addr[`LSBF_WIN_BEAM_BITS] == `LSBF_WIN_BEAM;
   wire in_elem = reg_addr[`LSBF_WIN_ELEM_BITS] == `LSBF_WIN_ELEM;
