@@ -332,10 +332,22 @@ module lsbf_regs_glb #(
   end
 
   // Start soft resets that are not already running
+  // The write stage runs one cycle ahead of BVALID, so a reset in its last
+  // cycle counts as ended, and a write acknowledged in the next cycle starts
+  // a new reset without a gap in the run bit.
   wire [RST_NUM-1:0] rst_req = {
     reset_bits[`LSBF_RESET_CTL], reset_bits[`LSBF_RESET_TX], reset_bits[`LSBF_RESET_RX]
   };
-  wire [RST_NUM-1:0] rst_start = wr_reset ? (rst_req & ~rst_run_reg) : {RST_NUM{1'b0}};
+  reg [RST_NUM-1:0] rst_busy;
+  integer k;
+
+  always @* begin
+    for (k = 0; k < RST_NUM; k = k + 1) begin
+      rst_busy[k] = rst_run_reg[k] && rst_left_reg[k*RST_CNT_W+:RST_CNT_W] != {RST_CNT_W{1'b0}};
+    end
+  end
+
+  wire [RST_NUM-1:0] rst_start = wr_reset ? (rst_req & ~rst_busy) : {RST_NUM{1'b0}};
 
   // Count each reset down, the receive and transmit ones also after rst_n
   always @(posedge clk) begin

@@ -1,6 +1,7 @@
 // Interrupt and action register checks
 
 `include "lsbf_defs.vh"
+`include "lsbf_regmap.vh"
 
 module lsbf_irq_sva (
     input logic                   clk,
@@ -70,6 +71,9 @@ module lsbf_regs_sva (
     input logic reg_req,
     input logic reg_we,
     input logic reg_ack,
+    input logic [`LSBF_ADDR_W-1:0] reg_addr,
+    input logic [`LSBF_DATA_W-1:0] reg_wdata,
+    input logic [3:0] reg_wstrb,
     input logic rx_rst,
     input logic tx_rst,
     input logic ctl_rst,
@@ -92,12 +96,32 @@ module lsbf_regs_sva (
 
   localparam int RST_LEN = `LSBF_RST_LEN;
 
+  localparam logic [`LSBF_ADDR_W-1:0] RESET_ADDR = `LSBF_REG_RESET;
+
   wire write_done = reg_req && reg_we && reg_ack;
 
+  // Decode the bits that a RESET write sets
+  wire reset_write = write_done && reg_addr[`LSBF_ADDR_W-1:2] == RESET_ADDR[`LSBF_ADDR_W-1:2];
+  wire [2:0] reset_set = reset_write ? reg_wdata[2:0] & {3{reg_wstrb[0]}} : 3'b000;
+
   // Count how long each soft reset has been high
-  int  rx_run;
-  int  tx_run;
-  int  ctl_run;
+  int rx_run;
+  int tx_run;
+  int ctl_run;
+  int rx_age;
+  int tx_age;
+  int ctl_age;
+
+  // Count again from a write in the first cycle after a reset
+  // The run bit stays high into the second reset, so only that write tells
+  // it apart from a reset that runs too long.
+  wire rx_restart = rx_rst && rx_run == RST_LEN && reset_set[`LSBF_RESET_RX];
+  wire tx_restart = tx_rst && tx_run == RST_LEN && reset_set[`LSBF_RESET_TX];
+  wire ctl_restart = ctl_rst && ctl_run == RST_LEN && reset_set[`LSBF_RESET_CTL];
+
+  assign rx_age  = rx_restart ? 0 : rx_run;
+  assign tx_age  = tx_restart ? 0 : tx_run;
+  assign ctl_age = ctl_restart ? 0 : ctl_run;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -105,9 +129,9 @@ module lsbf_regs_sva (
       tx_run  <= 0;
       ctl_run <= 0;
     end else begin
-      rx_run  <= rx_rst ? rx_run + 1 : 0;
-      tx_run  <= tx_rst ? tx_run + 1 : 0;
-      ctl_run <= ctl_rst ? ctl_run + 1 : 0;
+      rx_run  <= rx_rst ? rx_age + 1 : 0;
+      tx_run  <= tx_rst ? tx_age + 1 : 0;
+      ctl_run <= ctl_rst ? ctl_age + 1 : 0;
     end
   end
 
@@ -122,17 +146,17 @@ module lsbf_regs_sva (
 
   // Clear every soft reset after exactly RST_LEN cycles
   a_rx_len :
-  assert property (rx_rst |-> rx_run < RST_LEN);
+  assert property (rx_rst |-> rx_age < RST_LEN);
   a_tx_len :
-  assert property (tx_rst |-> tx_run < RST_LEN);
+  assert property (tx_rst |-> tx_age < RST_LEN);
   a_ctl_len :
-  assert property (ctl_rst |-> ctl_run < RST_LEN);
+  assert property (ctl_rst |-> ctl_age < RST_LEN);
   a_rx_end :
-  assert property ($fell(rx_rst) |-> $past(rx_run) == RST_LEN - 1);
+  assert property ($fell(rx_rst) |-> $past(rx_age) == RST_LEN - 1);
   a_tx_end :
-  assert property ($fell(tx_rst) |-> $past(tx_run) == RST_LEN - 1);
+  assert property ($fell(tx_rst) |-> $past(tx_age) == RST_LEN - 1);
   a_ctl_end :
-  assert property ($fell(ctl_rst) |-> $past(ctl_run) == RST_LEN - 1);
+  assert property ($fell(ctl_rst) |-> $past(ctl_age) == RST_LEN - 1);
 
   // Start a soft reset only in the acknowledge cycle of a write
   a_rx_start :
@@ -141,8 +165,10 @@ module lsbf_regs_sva (
   assert property ($rose(tx_rst) |-> write_done);
   a_ctl_start :
   assert property ($rose(ctl_rst) |-> write_done && ctl_rst_start);
+  a_ctl_restart :
+  assert property (ctl_restart |-> ctl_rst_start);
   a_ctl_first :
-  assert property (ctl_rst_start |-> ctl_rst && ctl_run == 0);
+  assert property (ctl_rst_start |-> ctl_rst && ctl_age == 0);
 
   // Pulse the counter clear in the cycle before a write acknowledges
   a_cnt_clr :
@@ -198,6 +224,9 @@ bind lsbf_regs lsbf_regs_sva u_regs_sva (
     .reg_req       (reg_req),
     .reg_we        (reg_we),
     .reg_ack       (reg_ack),
+    .reg_addr      (reg_addr),
+    .reg_wdata     (reg_wdata),
+    .reg_wstrb     (reg_wstrb),
     .rx_rst        (rx_rst),
     .tx_rst        (tx_rst),
     .ctl_rst       (ctl_rst),
