@@ -1,6 +1,7 @@
 // Interrupt and action register checks
 
 `include "lsbf_defs.vh"
+`include "lsbf_regmap.vh"
 
 module lsbf_irq_sva (
     input logic                   clk,
@@ -38,23 +39,27 @@ module lsbf_irq_sva (
   default clocking cb @(posedge clk);
   endclocking
 
+  // The disable term reads rst_n after the edge, so the last low cycle is
+  // still checked. A property that spans two cycles also needs sampled rst_n
+  // high in the earlier one, or it compares the registers before and after a
+  // reset of one or two cycles.
   default disable iff (!rst_n);
 
   // Register the OR of enabled status bits
   a_irq_or :
-  assert property (1'b1 |=> irq == $past(|(int_stat & int_sig_en)));
+  assert property (rst_n |=> irq == $past(|(int_stat & int_sig_en)));
 
   // Clear a status bit only by a 1 written to INT_STAT
   a_clear_by_w1c :
-  assert property (1'b1 |=> ($past(int_stat) & ~int_stat & ~$past(clear)) == '0);
+  assert property (rst_n |=> ($past(int_stat) & ~int_stat & ~$past(clear)) == '0);
 
   // Set a status bit only by an enabled event or force
   a_set_by_event :
-  assert property (1'b1 |=> (int_stat & ~$past(int_stat) & ~$past(set)) == '0);
+  assert property (rst_n |=> (int_stat & ~$past(int_stat) & ~$past(set)) == '0);
 
   // Let a set win over a clear in the same cycle
   a_set_wins :
-  assert property (1'b1 |=> ($past(set) & ~int_stat) == '0);
+  assert property (rst_n |=> ($past(set) & ~int_stat) == '0);
 
   // Cover a set meeting a clear of the same bit
   c_set_meets_clear :
@@ -70,6 +75,9 @@ module lsbf_regs_sva (
     input logic reg_req,
     input logic reg_we,
     input logic reg_ack,
+    input logic [`LSBF_ADDR_W-1:0] reg_addr,
+    input logic [`LSBF_DATA_W-1:0] reg_wdata,
+    input logic [3:0] reg_wstrb,
     input logic rx_rst,
     input logic tx_rst,
     input logic ctl_rst,
@@ -92,12 +100,32 @@ module lsbf_regs_sva (
 
   localparam int RST_LEN = `LSBF_RST_LEN;
 
+  localparam logic [`LSBF_ADDR_W-1:0] RESET_ADDR = `LSBF_REG_RESET;
+
   wire write_done = reg_req && reg_we && reg_ack;
 
+  // Decode the bits that a RESET write sets
+  wire reset_write = write_done && reg_addr[`LSBF_ADDR_W-1:2] == RESET_ADDR[`LSBF_ADDR_W-1:2];
+  wire [2:0] reset_set = reset_write ? reg_wdata[2:0] & {3{reg_wstrb[0]}} : 3'b000;
+
   // Count how long each soft reset has been high
-  int  rx_run;
-  int  tx_run;
-  int  ctl_run;
+  int rx_run;
+  int tx_run;
+  int ctl_run;
+  int rx_age;
+  int tx_age;
+  int ctl_age;
+
+  // Count again from a write in the first cycle after a reset
+  // The run bit stays high into the second reset, so only that write tells
+  // it apart from a reset that runs too long.
+  wire rx_restart = rx_rst && rx_run == RST_LEN && reset_set[`LSBF_RESET_RX];
+  wire tx_restart = tx_rst && tx_run == RST_LEN && reset_set[`LSBF_RESET_TX];
+  wire ctl_restart = ctl_rst && ctl_run == RST_LEN && reset_set[`LSBF_RESET_CTL];
+
+  assign rx_age  = rx_restart ? 0 : rx_run;
+  assign tx_age  = tx_restart ? 0 : tx_run;
+  assign ctl_age = ctl_restart ? 0 : ctl_run;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -105,15 +133,16 @@ module lsbf_regs_sva (
       tx_run  <= 0;
       ctl_run <= 0;
     end else begin
-      rx_run  <= rx_rst ? rx_run + 1 : 0;
-      tx_run  <= tx_rst ? tx_run + 1 : 0;
-      ctl_run <= ctl_rst ? ctl_run + 1 : 0;
+      rx_run  <= rx_rst ? rx_age + 1 : 0;
+      tx_run  <= tx_rst ? tx_age + 1 : 0;
+      ctl_run <= ctl_rst ? ctl_age + 1 : 0;
     end
   end
 
   default clocking cb @(posedge clk);
   endclocking
 
+  // Gate every look back or ahead on sampled rst_n, as in the interrupt checks
   default disable iff (!rst_n);
 
   // Acknowledge only a pending request
@@ -122,50 +151,53 @@ module lsbf_regs_sva (
 
   // Clear every soft reset after exactly RST_LEN cycles
   a_rx_len :
-  assert property (rx_rst |-> rx_run < RST_LEN);
+  assert property (rx_rst |-> rx_age < RST_LEN);
   a_tx_len :
-  assert property (tx_rst |-> tx_run < RST_LEN);
+  assert property (tx_rst |-> tx_age < RST_LEN);
   a_ctl_len :
-  assert property (ctl_rst |-> ctl_run < RST_LEN);
+  assert property (ctl_rst |-> ctl_age < RST_LEN);
   a_rx_end :
-  assert property ($fell(rx_rst) |-> $past(rx_run) == RST_LEN - 1);
+  assert property ($past(rst_n) && $fell(rx_rst) |-> $past(rx_age) == RST_LEN - 1);
   a_tx_end :
-  assert property ($fell(tx_rst) |-> $past(tx_run) == RST_LEN - 1);
+  assert property ($past(rst_n) && $fell(tx_rst) |-> $past(tx_age) == RST_LEN - 1);
   a_ctl_end :
-  assert property ($fell(ctl_rst) |-> $past(ctl_run) == RST_LEN - 1);
+  assert property ($past(rst_n) && $fell(ctl_rst) |-> $past(ctl_age) == RST_LEN - 1);
 
   // Start a soft reset only in the acknowledge cycle of a write
   a_rx_start :
-  assert property ($rose(rx_rst) |-> write_done);
+  assert property ($past(rst_n) && $rose(rx_rst) |-> write_done);
   a_tx_start :
-  assert property ($rose(tx_rst) |-> write_done);
+  assert property ($past(rst_n) && $rose(tx_rst) |-> write_done);
   a_ctl_start :
-  assert property ($rose(ctl_rst) |-> write_done && ctl_rst_start);
+  assert property ($past(rst_n) && $rose(ctl_rst) |-> write_done && ctl_rst_start);
+  a_ctl_restart :
+  assert property (ctl_restart |-> ctl_rst_start);
   a_ctl_first :
-  assert property (ctl_rst_start |-> ctl_rst && ctl_run == 0);
+  assert property (ctl_rst_start |-> ctl_rst && ctl_age == 0);
 
   // Pulse the counter clear in the cycle before a write acknowledges
   a_cnt_clr :
-  assert property (cnt_clr |=> write_done);
+  assert property (rst_n && cnt_clr |=> write_done);
 
   // Drop the timestamp arm at the load that consumed it
   a_arm_clear :
-  assert property (load_arm && load_done |=> !load_arm);
+  assert property (rst_n && load_arm && load_done |=> !load_arm);
   a_arm_set :
-  assert property ($rose(load_arm) |-> write_done);
+  assert property ($past(rst_n) && $rose(load_arm) |-> write_done);
 
   // Hold the software command until taken, inside its write
   a_push_hold :
-  assert property (sw_req_valid && !sw_req_ready |=> sw_req_valid && $stable(sw_req_payload));
+  assert property (rst_n && sw_req_valid && !sw_req_ready |=>
+      sw_req_valid && $stable(sw_req_payload));
   a_push_in_write :
   assert property (sw_req_valid |-> reg_req && reg_we && !reg_ack);
   a_push_one :
-  assert property (sw_req_valid && sw_req_ready |=>
+  assert property (rst_n && sw_req_valid && sw_req_ready |=>
       !sw_req_valid && (rsp_valid && rsp_src == `LSBF_SRC_SW));
 
   // Stamp a push with the epoch of the cycle it is first presented in
   a_push_epoch :
-  assert property ($rose(sw_req_valid) |-> sw_req_epoch == $past(epoch_reg));
+  assert property ($past(rst_n) && $rose(sw_req_valid) |-> sw_req_epoch == $past(epoch_reg));
 
   // Keep the training select equal to CTRL.AUTO
   a_treq_auto :
@@ -173,7 +205,7 @@ module lsbf_regs_sva (
 
   // Expect coefficient data two cycles after the read strobe
   a_coef_latency :
-  assert property (coef_rd_en |-> ##2 coef_rd_valid);
+  assert property (rst_n && coef_rd_en ##1 rst_n |=> coef_rd_valid);
 
 endmodule
 /* verilator lint_on DECLFILENAME */
@@ -198,6 +230,9 @@ bind lsbf_regs lsbf_regs_sva u_regs_sva (
     .reg_req       (reg_req),
     .reg_we        (reg_we),
     .reg_ack       (reg_ack),
+    .reg_addr      (reg_addr),
+    .reg_wdata     (reg_wdata),
+    .reg_wstrb     (reg_wstrb),
     .rx_rst        (rx_rst),
     .tx_rst        (tx_rst),
     .ctl_rst       (ctl_rst),
