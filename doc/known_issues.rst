@@ -33,34 +33,6 @@ Failing tests kept in the suite
      - At ``LOAD`` of 2^-12 with three 31 dB interferers the weight error
        reaches 2^-9.7 against the 2^-10 bound. The specification states
        the bound for ``LOAD`` of 2^-8 and up.
-   * - ``ctl_addr_low_bits`` (both builds)
-     - A read of ``PRED_TS`` at 0x00DD, 0x00DE or 0x00DF returns ``SLVERR``
-       and 0, and a write there gets ``SLVERR``, although address bits 1:0
-       are ignored (Register block, Access).
-   * - ``ctl_rst_again``
-     - A second write of a ``RESET`` bit whose ``BVALID`` rises in the first
-       cycle after the first reset ends (``c + 16``) starts no reset.
-       ``RESET`` reads 0 from ``c + 16`` on, ``s_tx_tready`` and
-       ``s_nav_tready`` are high and receive output continues. Writes at
-       ``c + 15`` and ``c + 17`` behave as specified (Resets).
-   * - ``ctl_rst_pulse``
-     - One cycle of ``rst_n`` low after a swap to bank 1 and three soft
-       resets fires the checkers ``a_master_flip``, ``a_queued_to_free``,
-       ``a_rx_start``, ``a_tx_start``, ``a_irq_or`` and ``a_clear_by_w1c``
-       in the cycle after the reset (Ports).
-   * - ``adapt_manual_replace`` (both builds)
-     - With a second frame boundary ``d`` cycles after the first, the first
-       request of the first boundary that is not yet presented by
-       ``B2 + 1`` is still taken a cycle later instead of being replaced.
-       That beam measures the old window and its request of ``B2`` is
-       skipped (``TRAIN_SKIP`` at ``d`` = 1), and the last beam presented
-       at ``B2 + 1`` reports weights that do not match its window (Training
-       correlator, Manual window timer).
-   * - ``adapt_rst_solve_0``, ``_1`` and ``_beams`` (default build)
-     - After a control-plane reset in the cycles in which the solver
-       finishes, ``a_scale_reads_settled`` fires during the solve of the
-       next training (Weight solver, Soft reset). The entries of the
-       ``N_ELEM`` 4 build pass.
 
 Features not built yet
 ----------------------

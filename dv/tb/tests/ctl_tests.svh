@@ -218,6 +218,10 @@ longint unsigned ctl_tx_high[2] = '{1, 0};
 longint unsigned ctl_nav_low[2] = '{1, 0};
 longint unsigned ctl_nav_high[2] = '{1, 0};
 
+// Cycles between two resets of one port, in which its ready must be high
+longint unsigned ctl_tx_gap[2] = '{1, 0};
+longint unsigned ctl_nav_gap[2] = '{1, 0};
+
 initial begin
   for (int b = 0; b < N_BEAM; b++) begin
     ctl_master[b] = 0;
@@ -250,11 +254,17 @@ always @(posedge clk) begin
     end
 
     // Check ready in the planned windows
-    if (c >= ctl_tx_low[0] && c <= ctl_tx_low[1] && s_tx_tready !== '0)
+    if (c >= ctl_tx_gap[0] && c <= ctl_tx_gap[1]) begin
+      if (s_tx_tready !== '1)
+        $error("[%0d] ctl: s_tx_tready %b between two transmit resets", c, s_tx_tready);
+    end else if (c >= ctl_tx_low[0] && c <= ctl_tx_low[1] && s_tx_tready !== '0)
       $error("[%0d] ctl: s_tx_tready %b in a transmit reset", c, s_tx_tready);
     if (c >= ctl_tx_high[0] && c <= ctl_tx_high[1] && s_tx_tready !== '1)
       $error("[%0d] ctl: s_tx_tready %b after a transmit reset", c, s_tx_tready);
-    if (c >= ctl_nav_low[0] && c <= ctl_nav_low[1] && s_nav_tready !== 1'b0)
+    if (c >= ctl_nav_gap[0] && c <= ctl_nav_gap[1]) begin
+      if (s_nav_tready !== 1'b1)
+        $error("[%0d] ctl: s_nav_tready %b between two control-plane resets", c, s_nav_tready);
+    end else if (c >= ctl_nav_low[0] && c <= ctl_nav_low[1] && s_nav_tready !== 1'b0)
       $error("[%0d] ctl: s_nav_tready %b in a control-plane reset", c, s_nav_tready);
     if (c >= ctl_nav_high[0] && c <= ctl_nav_high[1] && s_nav_tready !== 1'b1)
       $error("[%0d] ctl: s_nav_tready %b after a control-plane reset", c, s_nav_tready);
@@ -2037,9 +2047,11 @@ task automatic ctl_rst_again_case(input int r, input int gap, input int phase,
   end else if (ports && r == 1) begin
     ctl_tx_low  = '{start, last + CTL_RST_LEN - 1};
     ctl_tx_high = '{last + CTL_RST_LEN, last + CTL_RST_LEN + 30};
+    if (gap > CTL_RST_LEN) ctl_tx_gap = '{start + CTL_RST_LEN, again - 1};
   end else if (ports && r == 2) begin
     ctl_nav_low  = '{start, last + CTL_RST_LEN - 1};
     ctl_nav_high = '{last + CTL_RST_LEN, last + CTL_RST_LEN + 30};
+    if (gap > CTL_RST_LEN) ctl_nav_gap = '{start + CTL_RST_LEN, again - 1};
   end
 
   // Write the bit once or twice
@@ -2097,6 +2109,8 @@ task automatic ctl_rst_again_case(input int r, input int gap, input int phase,
   ctl_tx_high  = '{1, 0};
   ctl_nav_low  = '{1, 0};
   ctl_nav_high = '{1, 0};
+  ctl_tx_gap   = '{1, 0};
+  ctl_nav_gap  = '{1, 0};
   $display("[%0d] ctl: %s, %s", cyc_now(), what, taken ? "second reset run" : "one reset run");
 endtask
 
