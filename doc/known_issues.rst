@@ -358,6 +358,11 @@ Weaknesses
        specification does not promise there. Only ``cov_fallback_unloaded``
        trains without loading at the top level, and its covariance is
        singular.
+   * - Control-plane reset late in a solve at four elements
+     - The reset times of ``adapt_rst_solve_0`` to ``_2`` at ``N_ELEM`` 4
+       miss the cycles in which a reciprocal of the solve is in flight, so
+       at that size only the solver testbench's ``soft_reset_sweep`` checks
+       that the reset clears the solver's pipelines.
    * - Solver accuracy for a strong, clean mast
      - The interface specification bounds the weight error of a strong,
        clean mast by 2^-5, from runs of the solver testbench at 4, 16, 23

@@ -273,9 +273,18 @@ design from random register values.
      - ``ctl_rst_n``, ``ctl_rst_rx``, ``ctl_rst_tx``, ``ctl_rst_ctl``,
        ``adapt_rst_ctl``,
        ``ctl_rst_rinit``, ``rx_resets``
+   * - Each soft reset written again with ``BVALID`` one cycle before, in
+       and one cycle after the first cycle after it ends, with ``RESET``,
+       the readies and the receive output checked cycle by cycle, and one
+       cycle of ``rst_n`` low in traffic after a swap to bank 1 and soft
+       resets
+     - ``ctl_rst_again``, ``ctl_rst_pulse``
    * - Registers, responses, interrupts
      - ``ctl_regs``, ``ctl_reg_errors``, ``ctl_axi_order``,
        ``ctl_w1c_collide``, ``ctl_int_force``, ``ctl_irq``
+   * - Every register and the last word of every window read and written
+       with address bits 1:0 set
+     - ``ctl_addr_low_bits``
 
 ``ctl_shadow_gen`` re-steers beam 0 and then beam 1, whose run waits for
 beam 0's and so starts in a cycle that the interface specification fixes,
@@ -327,6 +336,16 @@ the model checks every sample as described in Automatic mode.
      - ``adapt_phase``, ``adapt_hvec``
    * - Windows in flight, slot conflicts, control-plane reset in mid-solve
      - ``adapt_skip``, ``adapt_slot_conflict``, ``adapt_rst_ctl``
+   * - A second frame boundary one to four cycles after the first in
+       manual mode, every beam's window and skip checked
+     - ``adapt_manual_replace``
+   * - A control-plane reset in each of the cycles in which a solve
+       finishes, then a full training of the same beam with every checker
+       on
+     - ``adapt_rst_solve_0``, ``adapt_rst_solve_1``,
+       ``adapt_rst_solve_beams`` (the entries at ``N_ELEM`` 4 miss the
+       cycles in which a reciprocal is in flight, so they do not check that
+       the reset clears it)
    * - Transmit gain, re-steering
      - ``adapt_txgain``, ``adapt_resteer``
    * - Transmit traffic with underflow, latency, timed changes, reset,
@@ -570,7 +589,8 @@ line the runner cannot read stops the run.
    * - Weight solver
      - random covariances at N = 4 to 32, dead element, 40 dB interferer,
        weak training and each fallback cause, exponent extremes, soft reset
-       in mid-solve, four beams interleaved at N = 4, 16, 23 and 32, one beam
+       in mid-solve and in each cycle around a beam's ``q`` reciprocal
+       followed by a full solve (``soft_reset_sweep``), four beams interleaved at N = 4, 16, 23 and 32, one beam
        alone at N = 4, 16 and 32, a result held back while its beam is held,
        and a new result that becomes ready in each cycle of a weight read of
        its beam, where every read must return one result whole. The bench
@@ -579,7 +599,8 @@ line the runner cannot read stops the run.
        to every vector element, dot sum, ``q`` and reciprocal, and fails any
        read that would pass one of them.
    * - Training correlator
-     - manual window timer, RAM wrappers, windows at every lag, detection
+     - manual window timer (with boundaries one to five cycles apart at
+       every ``N_BEAM``), RAM wrappers, windows at every lag, detection
        rules, timestamp jumps, consecutive windows with different spacings
        sharing the reciprocal, a control reset during the snapshots, channel
        vectors below 2^23 and an all-zero vector. The bench writes the taps
