@@ -13,6 +13,14 @@ of several elements, beams or sources are flattened, element ``k`` in slice
 ``k`` counted from bit 0. Complex samples keep the in-phase part in the low
 half. Widths, latencies and codes are the macros of ``lsbf_defs.vh``.
 
+``rst_n`` reaches every unit without a register, because one cycle of it
+low must reset the whole block. Each unit is laid out for ``rst_n`` at its
+port 900 ps after the clock edge, which leaves 300 ps for the reset's
+buffers at the top level after the block's input delay of 600 ps. Each unit
+holds its outputs at least 50 ps past the edge at its clock pin and accepts
+changes of its inputs from the edge on, so the clock pins of two units that
+share a net may differ by up to 50 ps.
+
 A cycle is named by ``now`` in that cycle. A sample tagged ``t`` is in the
 output register of the stage at position ``P`` in the cycle ``t + P``.
 
@@ -921,6 +929,10 @@ Weight solver
   register and the publication each add a cycle to the path of a result.
 - The snapshot read port is used one row at a time, at most one request in
   a cycle, and the solver never holds it for consecutive cycles of one beam.
+- A control-plane reset clears the valid chains of the reciprocal, of every
+  Givens engine and of the snapshot rows in flight, so no operation of a
+  cleared solve writes the solver's state after the reset. The data that
+  travel beside those chains have no reset.
 
 Coefficient generator
 ~~~~~~~~~~~~~~~~~~~~~
