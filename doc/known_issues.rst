@@ -67,8 +67,8 @@ Targets not met
 ---------------
 
 The dual-polarized default build does not exist yet (see Features not built
-yet), so none of its targets is measured. One target of the default build
-is missed.
+yet), so none of its targets is measured. Two targets of the default
+build are missed.
 
 .. list-table::
    :header-rows: 1
@@ -89,6 +89,27 @@ is missed.
        192 scenarios that miss are listed in ``dv/sinr/known.txt``, each
        printed as a known failure, and ``make sinr`` in CI runs 24 of
        them (3 within 0.5 dB).
+   * - Clock, 400 MHz in synthesis of the default build (``make synth``)
+     - Missed on the reset. ``rst_n`` is timed from the block's port with
+       its input delay of 600 ps, and the paths from it miss by up to
+       1,164.4 ps at 53,354 of the 591,008 endpoints of the stitched netlist,
+       the registers' configuration words first. The top level is
+       synthesized with the units as black boxes, so it cannot see the load
+       behind their reset pins, and one buffer of its own drives about 530
+       of the units' first reset buffers (900 ps, with a slew of 1.9 ns that
+       slows every stage after it). Every other path meets, with +6.1 ps of
+       worst setup slack from the ingest lane's output register into a
+       combiner multiplier. Each unit alone meets with ``rst_n`` at its port
+       900 ps after the edge, which leaves 300 ps for the reset's buffers of
+       the top level, and every unit's layout meets that arrival too. A
+       buffer tree of the whole top level is built only by a layout of the
+       whole top level, which has not been made. Two runs before this one
+       missed the same way: without buffer trees in the units
+       (-999.2 ps at 50,225 endpoints), and with them on the RTL before the
+       NCO's frequency step was rebuilt (-1,084.0 ps at 22,717 endpoints,
+       and -6.8 ps on the NCO without the reset). The remedy that stays in
+       the RTL is a register stage on the reset, with the port-level cycle
+       counts of the interface specification moved by its cycle.
 
 Targets with little margin
 --------------------------
@@ -102,21 +123,6 @@ Targets with little margin
      - Measured 11,589 cycles (``adapt_train`` with ``N_ELEM=32``), 1,211
        cycles of margin, and 8,949 at the default build.
        The solver alone takes 10,379 of its 10,500-cycle share at N=32.
-   * - Clock, 400 MHz in synthesis of the default build (``make synth``)
-     - Met with +13.6 ps of worst setup slack in the stitched timing, in the
-       solver's setup stage (energy normalization to the bound). The manual
-       window timer's start sum follows at +14.3 ps, the solver's next
-       endpoint at +27.8 ps and the tracker's multiplier at +28.2 ps. The
-       synthesis's own layout estimate, which keeps the 300 ps margin of the
-       unit constraints, is negative for the generator (-17 ps), the solver
-       (-13 ps), the handover scheduler (-9 ps) and the spreader (-1 ps).
-       Layout of those units passes at their layout sizes (see the README).
-       These figures come from the RTL before the measurement-interval
-       rule, and ``make synth`` has not been run since. With that rule the
-       correlator's own run (``make synth-unit``) went from +46.2 ps to
-       -48.3 ps of ideal-clock slack, on a path through a lane multiplier
-       that the change did not touch, the sequencer's gives +406.6 ps and
-       the tracker's +171.6 ps.
    * - Residual frequency error
      - The default build (``nav_mast_pass_long``, outside CI, frames of
        1 ms, 5 ms window centred on the closest approach, seed 351)
@@ -149,8 +155,13 @@ Checks not run yet
 Layout (``make pnr``) takes each top-level unit on its own, never the whole
 top level, and lays out the eight largest units only at the smallest build of
 the sweep, so the paths between units and the default sizes of those units
-are timed only in synthesis. Equivalence is proved for each routed unit at
-its layout size. No DRC beyond the router's own check and no LVS were run.
+are timed only in synthesis, for setup alone. Hold between units is not
+timed. Each unit holds its outputs 50 ps past the edge at its clock pin and
+accepts input changes from the edge on, so it is met while the clock pins
+of two units that share a net differ by 50 ps or less, and each unit's
+layout is timed with ``rst_n`` at its port 900 ps after the edge. A layout
+of the whole top level must meet both. Equivalence is proved for each routed
+unit at its layout size. No DRC beyond the router's own check and no LVS were run.
 The gate-level run (``make gates``) takes one listed test and the reset from
 unknown state, both at the smallest build, and the bound monitors of the
 sequencer, generator and beam state find no module to bind to in the flat
@@ -772,13 +783,18 @@ Weaknesses
    * - Synthesis timing
      - ``make synth`` builds the default build unit by unit, because the
        whole design in one run needed more than 11 GB. Each top-level unit
-       is synthesized against the unit constraints (every port at 250 ps and
-       a 300 ps setup margin), the top level around them with the units as
-       black boxes, and the stitched netlist (3,317,787 cells, 584,892
-       registers, 535,401 um2) is timed whole with ideal clocks at the slow
-       corner, against 2,500 ps. No endpoint of the 589,123 fails. The
-       largest unit run took 2,623 MB and the stitched timing 3,489 MB, and
-       the whole target took about five minutes on eight cores. Two things
+       is synthesized against the unit constraints (every port at 250 ps,
+       ``rst_n`` at 900 ps, and a 300 ps setup margin), the top level around
+       them with the units as black boxes, and the stitched netlist
+       (3,366,510 cells, 586,776 registers, 538,706 um2) is timed whole with
+       ideal clocks at the slow corner, against 2,500 ps. Synthesis builds
+       each unit's own reset tree, but the top level sees the units' reset
+       pins without their load, so a single buffer drives about 530 of the
+       units' first reset buffers, and the paths from ``rst_n`` miss by up to
+       1,164.4 ps at 53,354 of the 591,008 endpoints (see Targets not met).
+       Without them the worst setup slack is +6.1 ps, from the ingest lane's
+       output register into a combiner multiplier. The largest unit run took
+       2,857 MB and the stitched timing 3,612 MB. Two things
        part the stitched slack from a unit's own. A path with logic on both
        sides of a unit port gets less than the 250 ps that each side
        assumed, and the stitched timing estimates every wire from the area
@@ -787,7 +803,8 @@ Weaknesses
        hold is timed only in layout. The stitched timing's search for races
        at clock, gate and asynchronous control pins did not complete, so
        that search gives no verdict. The table gives the worst endpoint of
-       each unit, in its own run and in the stitched timing.
+       each unit, in its own run and in the stitched timing, and marks the
+       stitched figures that a path from ``rst_n`` takes below zero.
 
        .. list-table::
           :header-rows: 1
@@ -798,115 +815,115 @@ Weaknesses
             - Own run (ps)
             - Stitched (ps)
           * - AXI4-Lite slave
-            - 542
-            - 84
-            - +1562.8
-            - +1318.3
+            - 522
+            - 82
+            - +1068.5
+            - +57.3
           * - registers
-            - 14,830
-            - 1,997
-            - +1129.2
-            - +315.3
+            - 15,073
+            - 2,017
+            - +545.7
+            - -1164.4 (reset)
           * - sequencer
-            - 26,731
-            - 3,773
-            - +403.0
-            - +159.6
+            - 30,774
+            - 4,223
+            - +379.2
+            - -999.3 (reset)
           * - ingest
-            - 76,556
-            - 11,715
-            - +273.1
-            - +142.7
+            - 76,511
+            - 11,688
+            - +280.0
+            - -183.3 (reset)
           * - beam state
-            - 315
-            - 41
-            - +1815.2
-            - +425.2
+            - 299
+            - 40
+            - +1264.8
+            - -814.6 (reset)
           * - adaptive-loop registers
-            - 6,586
-            - 860
-            - +811.7
-            - +667.4
+            - 6,458
+            - 866
+            - +1023.2
+            - +309.0
           * - navigation registers
-            - 955
-            - 135
-            - +1428.7
-            - +958.8
+            - 945
+            - 136
+            - +1263.5
+            - -184.2 (reset)
           * - handover registers
-            - 782
+            - 713
             - 114
-            - +1553.8
-            - +995.0
+            - +1069.4
+            - -461.7 (reset)
           * - geometry
-            - 69,167
-            - 12,248
-            - +202.5
-            - +105.7
+            - 69,327
+            - 12,267
+            - +217.5
+            - -911.6 (reset)
           * - correlator
-            - 894,529
-            - 149,827
-            - +46.2
-            - +46.2
+            - 906,370
+            - 150,769
+            - +69.7
+            - -348.2 (reset)
           * - generator
-            - 38,267
-            - 6,439
-            - +234.4
-            - +79.7
+            - 38,406
+            - 6,455
+            - +234.5
+            - -614.3 (reset)
           * - time base
-            - 3,343
-            - 434
-            - +566.1
-            - +416.4
+            - 3,433
+            - 441
+            - +538.2
+            - -77.3 (reset)
           * - coefficient banks
-            - 86,085
-            - 14,552
-            - +1115.6
-            - +441.8
+            - 89,551
+            - 14,742
+            - +416.4
+            - -917.0 (reset)
           * - beam output
-            - 2,350
-            - 427
-            - +1689.2
-            - +1478.7
+            - 2,392
+            - 430
+            - +1264.6
+            - +277.7
           * - handover
-            - 6,441
-            - 944
-            - +136.8
-            - +58.1
+            - 6,509
+            - 948
+            - +137.2
+            - -899.9 (reset)
           * - tracker
-            - 12,855
-            - 1,938
-            - +228.4
-            - +28.2
+            - 14,289
+            - 2,163
+            - +173.6
+            - -1085.4 (reset)
           * - solver
-            - 432,327
-            - 76,802
-            - +49.6
-            - +13.6
+            - 442,069
+            - 77,481
+            - +106.4
+            - -749.9 (reset)
           * - manual training timer
-            - 873
-            - 142
-            - +288.0
-            - +14.3
+            - 900
+            - 143
+            - +301.6
+            - +19.1
           * - rotator
-            - 17,763
-            - 2,756
-            - +447.8
-            - +305.9
+            - 17,797
+            - 2,758
+            - +428.2
+            - +290.2
           * - combiner
-            - 650,748
-            - 100,679
-            - +275.6
-            - +260.1
+            - 657,624
+            - 100,858
+            - +127.5
+            - +6.1
           * - spreader
-            - 953,825
-            - 145,187
-            - +54.6
-            - +54.6
+            - 964,424
+            - 145,763
+            - +42.2
+            - -201.5 (reset)
           * - top level
-            - 21,938
-            - 4,306
-            - +234.3
-            - +80.5
+            - 22,145
+            - 4,323
+            - +224.0
+            - -160.2 (reset)
    * - Equivalence over unknown reads
      - In seven routed units (AXI4-Lite slave, handover scheduler, tracker,
        generator, geometry, correlator and solver) the RTL reads an array

@@ -13,10 +13,11 @@ clock: signals between units leave registers, results pass between units
 through addressed read ports, and timed commands carry the epoch of the time
 base they were planned on. Immediate swaps and the tracker's loads stay out
 of each beam's training measurement, and a timed command inside one
-discards that window. Before that last change, the stitched default build
-met 400 MHz in synthesis, and every top-level unit was laid out and proved
-equal to its RTL. Every feature below is built and verified at the block's
-ports. The known issues document in `doc/` names every target that the
+discards that window. In synthesis of the default build every path meets
+400 MHz except the reset's between the units, whose buffers belong to a
+layout of the whole top level, and every top-level unit is laid out and
+proved equal to its RTL. Every feature below is built and verified at the
+block's ports. The known issues document in `doc/` names every target that the
 design still misses and every weakness, among them the adaptive weights'
 partial cancellation of the mast, whose own training sequence is still in
 the snapshots, so the output SINR target is missed.
@@ -99,30 +100,29 @@ page in `tools/`.
 | The same at `N_ELEM` 32 | 12,800 cycles or fewer | 11,589 cycles | `make test` (`adapt_train` with `N_ELEM=32`) |
 | Solver alone, four beams, first result request to last result | | 4,382 (N=4), 7,764 (N=16), 7,558 (N=23), 10,380 (N=32) cycles | `make units` (solver `interleave`) |
 | Output SINR against a float64 MVDR of signal-free rows (raw rows read back less the mast at its true delay and carrier phase), both on the true covariance | within 0.5 dB on 95% of 200 scenarios | missed: 8 of 200; loss against the clairvoyant optimum 10.9 dB mean and 30.1 dB worst (reference 0.87 dB and 7.4 dB) | `make sinr-full` (CI runs 24 with `make sinr`, 3 within 0.5 dB, the misses listed as known failures) |
-| Clock, ASAP7 slow corner, default build, ideal clocks, stitched netlist with wires estimated over the whole design, on the RTL before the measurement-interval rule | 400 MHz | met: worst setup slack +13.6 ps, none of 589,123 endpoints failing (the first release: -543.8 ps, 2,953 endpoints) | `make synth` |
-| Size, default build | | 3,317,787 cells, 584,892 registers, 535,401 um2 (the stitched netlist) | `make synth` |
-| Layout of each top-level unit on its own, ASAP7, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 21 of 21 units: every net routed, no DRC violation, worst setup slack +367.7 ps (sequencer, WC), worst hold slack +11.8 ps (manual window timer, WC); the adaptive-loop registers at the ordinary density of 50% | `make pnr` |
+| Clock, ASAP7 slow corner, default build, ideal clocks, stitched netlist with wires estimated over the whole design | 400 MHz | missed on the reset: the paths from `rst_n` miss by up to 1,164.4 ps at 53,354 of 591,008 endpoints, because no buffers drive the reset between the units; every other path meets, worst setup slack +6.1 ps; each unit alone meets with `rst_n` at its port 900 ps after the edge | `make synth` |
+| Size, default build | | 3,366,510 cells, 586,776 registers, 538,706 um2 (the stitched netlist) | `make synth` |
+| Layout of each top-level unit on its own, ASAP7, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 21 of 21 units: every net routed, no DRC violation, worst setup slack +130.5 ps (correlator, WC), worst hold slack +8.5 ps (navigation registers, BC) | `make pnr` |
 | Equivalence of each routed unit with its RTL at the layout's sizes | proved | 21 of 21 proved equal (reads past an array's end are left unknown in the reference, see the known issues) | `make pnr` |
-| Gate level, synthesized top level at `N_ELEM` 4, `N_BEAM` 1, `N_TAP` 1, `N_MAST` 16, cell models without timing | one top-level test passes; every control output known after reset from unknown state | `ctl_regs` passed all 6,465 checks on the 414,534-cell netlist, and every control output was known in the 64 cycles after reset | `make gates` |
+| Gate level, synthesized top level at `N_ELEM` 4, `N_BEAM` 1, `N_TAP` 1, `N_MAST` 16, cell models without timing | one top-level test passes; every control output known after reset from unknown state | `ctl_regs` passed all 6,476 checks on the 417,893-cell netlist, and every control output was known in the 64 cycles after reset | `make gates` |
 | Line and branch coverage of the RTL, each point once in the source over the builds of the run | 90% of lines and 90% of branches, every cover point of the verification plan hit | 98.9% of lines and 97.8% of branches; 95.6% and 94.7% counted in each instance of the default build; 26 of 26 cover points hit | `make coverage` |
 | Deliberate one-line faults | 30 drawn across the units, and two in each file that a later change touched | 136 rows: 101 caught by their recorded test, 22 proved equivalent, 9 whose line is gone, 2 waived and 2 that survive (known issues) | `make mutants` |
 | Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 11.46 Hz rms over 905 points in the default build (frames of 1 ms, 5 ms window at closest approach, seed 351, the mast sending its training sequences at 0 dB, reset `TRAIN_SPACING`); 14.68 Hz rms in the reduced build (4 elements, 3 beams, 1 tap, frames of 80,000 samples, 24 frames before the window) | `make test` (`nav_mast_pass`), `make test-long` (`nav_mast_pass_long`) |
 
-The rows of synthesis, size, layout, equivalence and the gate level were
-measured on the RTL before the measurement-interval rule, which changed the
-correlator, the sequencer, the tracker and the top level, and have not been
-measured again since.
-
 `make pnr` lays out each top-level unit on its own from one configuration
-and one set of unit constraints (`syn/`), with every port at 250 ps maximum
-and 50 ps (inputs) or 0 ps (outputs) minimum. The 13 units under about 40,000
+and one set of unit constraints (`syn/`). Every port but the clock and the
+reset is timed at 250 ps maximum. Each input may change from the clock edge
+on, and each output must hold 50 ps past it, which leaves 50 ps of skew
+between the clock pins of two units. `rst_n` arrives 900 ps after the edge,
+the block's input delay of 600 ps and 300 ps for the top level's buffers,
+which you must meet when you lay out the top level. The 13 units under about 40,000
 cells run at the default sizes: time base, AXI4-Lite slave, registers,
 adaptive-loop, navigation and handover registers, beam state, beam output,
 manual training timer, sequencer, rotator, tracker and handover. The eight
 larger units run at the smallest build of the sweep (`N_ELEM` 4, `N_BEAM` 1,
 `N_TAP` 1, `N_MAST` 16): coefficient banks, ingest, combiner, spreader,
 generator, geometry, correlator and solver. At that size the correlator
-still holds about 92,000 cells and the solver 84,000, and the correlator's
+still holds about 100,000 cells and the solver 88,000, and the correlator's
 training and snapshot memories are five RAM macros.
 
 The residual-frequency run in CI uses a reduced build and frames of 80,000
