@@ -62,13 +62,13 @@ module lsbf_axil_sva (
     end
   end
 
-  // Keep the reset history for the disable conditions. Some simulators read a disable condition
-  // after the edge, so the reset cycle is taken as $sampled(rst_n) and older cycles through
-  // $sampled(rst_n_past).
-  logic [1:1] rst_n_past;
+  // Keep the reset history for the disable conditions. Only the first cycle of a reset is
+  // left out of a check, because its registers still hold their values from before it, while
+  // the later ones hold reset values and are checked into the first cycle after the reset.
+  logic [2:1] rst_n_past;
 
   always_ff @(posedge clk) begin
-    rst_n_past <= rst_n;
+    rst_n_past <= {rst_n_past[1], rst_n};
   end
 
   default clocking cb @(posedge clk);
@@ -78,21 +78,21 @@ module lsbf_axil_sva (
 
   // Check the master side: valid held, payload stable
   a_aw_hold :
-  assert property (disable iff (!rst_n || !$sampled(rst_n)) s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr));
+  assert property (disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr));
   a_w_hold :
-  assert property (disable iff (!rst_n || !$sampled(rst_n)) s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+  assert property (disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
       s_axil_wdata
   ) && $stable(
       s_axil_wstrb
   ));
   a_ar_hold :
-  assert property (disable iff (!rst_n || !$sampled(rst_n)) s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr));
+  assert property (disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr));
 
   // Check the slave side: valid held, payload stable
   a_b_hold :
-  assert property (disable iff (!rst_n || !$sampled(rst_n)) s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+  assert property (disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
   a_r_hold :
-  assert property (disable iff (!rst_n || !$sampled(rst_n)) s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+  assert property (disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
       s_axil_rresp
@@ -122,7 +122,7 @@ module lsbf_axil_sva (
 
   // Hold a register request and its payload until acknowledged
   a_req_hold :
-  assert property (disable iff (!rst_n || !$sampled(rst_n)) reg_req && !reg_ack |=> reg_req && $stable(
+  assert property (disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) reg_req && !reg_ack |=> reg_req && $stable(
       reg_we
   ) && $stable(
       reg_addr
@@ -144,9 +144,9 @@ module lsbf_axil_sva (
   a_r_rise :
   assert property (req_done && !reg_we |-> s_axil_rvalid && s_axil_rresp == (reg_err ? SLVERR : OKAY));
   a_b_cause :
-  assert property (disable iff (!rst_n || !$sampled(rst_n_past[1])) $rose(s_axil_bvalid) |-> req_done && reg_we);
+  assert property (disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) $rose(s_axil_bvalid) |-> req_done && reg_we);
   a_r_cause :
-  assert property (disable iff (!rst_n || !$sampled(rst_n_past[1])) $rose(s_axil_rvalid) |-> req_done && !reg_we);
+  assert property (disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) $rose(s_axil_rvalid) |-> req_done && !reg_we);
 
   // Give a waiting read the bus before a waiting write
   a_read_first :

@@ -64,13 +64,13 @@ module lsbf_beam_state_sva #(
   logic [N_BEAM-1:0] to_free;
   logic [N_BEAM-1:0] swapped;
 
-  // Keep the reset history for the disable conditions. Some simulators read a disable condition
-  // after the edge, so the reset cycle is taken as $sampled(rst_n) and older cycles through
-  // $sampled(rst_n_past).
-  logic [1:1] rst_n_past;
+  // Keep the reset history for the disable conditions. Only the first cycle of a reset is
+  // left out of a check, because its registers still hold their values from before it, while
+  // the later ones hold reset values and are checked into the first cycle after the reset.
+  logic [2:1] rst_n_past;
 
   always_ff @(posedge clk) begin
-    rst_n_past <= rst_n;
+    rst_n_past <= {rst_n_past[1], rst_n};
   end
 
   // Check the control write verdict
@@ -86,10 +86,10 @@ module lsbf_beam_state_sva #(
 
   // Check the map
   a_map_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) !apply_map |=> $stable(beam_map));
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) !apply_map |=> $stable(beam_map));
 
   a_map_apply :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) apply_map |=> beam_map == ($past(
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) apply_map |=> beam_map == ($past(
       apply_map_word
   ) & ~map_unused));
 
@@ -97,7 +97,7 @@ module lsbf_beam_state_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (beam_map & map_unused) == '0);
 
   a_swap_done :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) 1'b1 |=> swap_done == $past(swapped != '0));
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) 1'b1 |=> swap_done == $past(swapped != '0));
 
   generate
     for (genvar b = 0; b < N_BEAM; b++) begin : g_beam
@@ -110,72 +110,72 @@ module lsbf_beam_state_sva #(
 
       // Allow only the transitions of the shadow table
       a_free_exit :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
           state[b] == FREE |=> state[b] inside {FREE, READY});
 
       a_ready_exit :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
           state[b] == READY |=> state[b] inside {READY, QUEUED, FREE});
 
       a_queued_exit :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
           state[b] == QUEUED |=> state[b] inside {QUEUED, GUARD, READY, FREE});
 
       a_guard_exit :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
           state[b] == GUARD |=> state[b] inside {GUARD, FREE});
 
       // Tie each transition to its cause
       a_free_to_ready :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
           state[b] == FREE && !ctl_free |=> (state[b] == READY) == $past(
           to_ready[b]
       ));
 
       a_ready_to_queued :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
           state[b] == READY |=> (state[b] == QUEUED) == $past(
           swap_queued[b]
       ));
 
       a_ready_to_free :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
           state[b] == READY && !swap_queued[b] |=> (state[b] == FREE) == $past(
           to_free[b]
       ));
 
       a_queued_to_guard :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
           state[b] == QUEUED |=> (state[b] == GUARD) == $past(
           apply_swap[b]
       ));
 
       a_queued_to_ready :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
           state[b] == QUEUED && !apply_swap[b] && !ctl_free |=> (state[b] == READY) == $past(
           swap_cancel[b]
       ));
 
       a_queued_to_free :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
           state[b] == QUEUED && !apply_swap[b] |=> (state[b] == FREE) == $past(
           ctl_free
       ));
 
       a_guard_length :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
           state[b] != GUARD ##1 state[b] == GUARD |-> state[b] == GUARD [* GUARD_LEN] ##1 state[b] == FREE);
 
       // Flip the master select only on an applied swap
       a_master_flip :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1])) master_sel[b] != $past(
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) master_sel[b] != $past(
           master_sel[b]
       ) |-> $past(
           swapped[b]
       ));
 
       a_master_flips :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) swapped[b] |=> master_sel[b] != $past(
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) swapped[b] |=> master_sel[b] != $past(
           master_sel[b]
       ));
 
@@ -190,7 +190,7 @@ module lsbf_beam_state_sva #(
           sw_ctrl_we && sw_ready[b] && gen_hold[b] |-> sw_ctrl_err);
 
       a_held_ready_by_generator :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
           state[b] == FREE && gen_hold[b] |=> state[b] == FREE || $past(
           gen_ready[b]
       ));

@@ -69,13 +69,13 @@ module lsbf_coef_gen_sva #(
     end
   end
 
-  // Keep the reset history for the disable conditions. Some simulators read a disable condition
-  // after the edge, so the reset cycle is taken as $sampled(rst_n) and older cycles through
-  // $sampled(rst_n_past).
-  logic [2:1] rst_n_past;
+  // Keep the reset history for the disable conditions. Only the first cycle of a reset is
+  // left out of a check, because its registers still hold their values from before it, while
+  // the later ones hold reset values and are checked into the first cycle after the reset.
+  logic [3:1] rst_n_past;
 
   always_ff @(posedge clk) begin
-    rst_n_past <= {rst_n_past[1], rst_n};
+    rst_n_past <= {rst_n_past[2:1], rst_n};
   end
 
   // Check the shadow rule
@@ -106,10 +106,10 @@ module lsbf_coef_gen_sva #(
 
   // Put the gain on the port in the cycle before the ready mark
   a_ready_after_gain :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1])) gen_ready != '0 |-> $past(gain_write));
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) gen_ready != '0 |-> $past(gain_write));
 
   a_gain_then_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
       gain_write |=> gen_ready != '0 || abort || ctl_rst || $past(abort || ctl_rst));
 
   a_ready_onehot :
@@ -130,7 +130,7 @@ module lsbf_coef_gen_sva #(
     assert property (@(posedge clk) disable iff (!rst_n) gen_busy[b] || gen_claim[b] |-> free[b]);
 
     a_start_claimed :
-    assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1])) $rose(gen_busy[b]) |-> $past(gen_claim[b]));
+    assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) $rose(gen_busy[b]) |-> $past(gen_claim[b]));
   end
 
   // Stop on a control-plane reset, letting the write already on the port finish
@@ -138,10 +138,10 @@ module lsbf_coef_gen_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) ctl_rst |-> gen_ready == '0);
 
   a_reset_no_write :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) ctl_rst |=> !gen_wr_en);
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) ctl_rst |=> !gen_wr_en);
 
   a_reset_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) ctl_rst |=> gen_busy == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) ctl_rst |=> gen_busy == '0);
 
   // Read weights only under a hold that was already high in the cycle before
   logic [N_BEAM-1:0] hold_q;
@@ -153,11 +153,11 @@ module lsbf_coef_gen_sva #(
   end
 
   a_read_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1]))
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2])))
       gen_w_rd_en |-> gen_hold[gen_w_rd_beam] && hold_q[gen_w_rd_beam]);
 
   a_hold_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) gen_w_rd_en |=> gen_hold[w_rd_beam_q]);
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) gen_w_rd_en |=> gen_hold[w_rd_beam_q]);
 
   a_hold_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gen_hold));
@@ -172,7 +172,7 @@ module lsbf_coef_gen_sva #(
 
   // The normalization of a bank is final before its first write item is scaled
   a_norm_settled :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(&rst_n_past[2:1])) write_at_prod |-> !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(|(~rst_n_past[2:1] & rst_n_past[3:2]))) write_at_prod |-> !$past(
       peak_at_prod, 1
   ) && !$past(
       peak_at_prod, 2

@@ -59,13 +59,13 @@ module lsbf_correlator_sva #(
   localparam int SLOT_W = `LSBF_TRAIN_SLOT_W;
   localparam int OFFSET = `LSBF_CORR_BEAM_OFFSET;
 
-  // Keep the reset history for the disable conditions. Some simulators read a disable condition
-  // after the edge, so the reset cycle is taken as $sampled(rst_n) and older cycles through
-  // $sampled(rst_n_past).
-  logic [5:1] rst_n_past;
+  // Keep the reset history for the disable conditions. Only the first cycle of a reset is
+  // left out of a check, because its registers still hold their values from before it, while
+  // the later ones hold reset values and are checked into the first cycle after the reset.
+  logic [6:1] rst_n_past;
 
   always_ff @(posedge clk) begin
-    rst_n_past <= {rst_n_past[4:1], rst_n};
+    rst_n_past <= {rst_n_past[5:1], rst_n};
   end
 
   default clocking cb @(posedge clk);
@@ -88,7 +88,7 @@ module lsbf_correlator_sva #(
   else $error("lane opened while open or busy");
 
   a_busy_set :
-  assert property (disable iff (!rst_n || !$sampled(rst_n)) 1'b1 |=> (busy_reg & ~$past(busy_reg) & ~$past(lane_start)) == '0)
+  assert property (disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) 1'b1 |=> (busy_reg & ~$past(busy_reg) & ~$past(lane_start)) == '0)
   else $error("busy set without a window");
 
   // Keep each training slot with one lane at a time
@@ -112,7 +112,7 @@ module lsbf_correlator_sva #(
 
   // Read the snapshot RAM for the solver only in the cycle after its request
   a_snap_read_asked :
-  assert property (disable iff (!rst_n || !$sampled(rst_n_past[1])) solver_rd_reg |-> $past(snap_rd_en))
+  assert property (disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) solver_rd_reg |-> $past(snap_rd_en))
   else $error("snapshot RAM read for the solver without a request");
 
   // Never meet a snapshot write with a solver read of the same beam
@@ -127,11 +127,11 @@ module lsbf_correlator_sva #(
 
   // Acknowledge window requests once, never in their first cycle
   a_trn_ack :
-  assert property (disable iff (!rst_n || !$sampled(rst_n_past[1])) trn_win_ack |-> trn_win_req && $past(trn_win_req) && !$past(trn_win_ack))
+  assert property (disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) trn_win_ack |-> trn_win_req && $past(trn_win_req) && !$past(trn_win_ack))
   else $error("training window acknowledged out of turn");
 
   a_snp_ack :
-  assert property (disable iff (!rst_n || !$sampled(rst_n_past[1])) snp_win_ack |-> snp_win_req && $past(snp_win_req) && !$past(snp_win_ack))
+  assert property (disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) snp_win_ack |-> snp_win_req && $past(snp_win_req) && !$past(snp_win_ack))
   else $error("snapshot window acknowledged out of turn");
 
   // Keep the reciprocal queue within its depth
@@ -209,18 +209,18 @@ module lsbf_correlator_sva #(
 
   for (genvar b = 0; b < N_BEAM; b++) begin : g_interval
     a_known_late :
-    assert property (disable iff (!rst_n || !$sampled(&rst_n_past[5:1])) $rose(iv_known[b]) |-> $past(lane_start[b], 5))
+    assert property (disable iff (!rst_n || $sampled(|(~rst_n_past[5:1] & rst_n_past[6:2]))) $rose(iv_known[b]) |-> $past(lane_start[b], 5))
     else $error("interval of beam %0d known without a take five cycles before", b);
 
     a_known_open :
-    assert property (disable iff (!rst_n || !$sampled(rst_n_past[1])) iv_known[b] |-> $past(lane_open[b]))
+    assert property (disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) iv_known[b] |-> $past(lane_open[b]))
     else $error("interval of beam %0d known after its window closed", b);
 
     wire placed = iv_before[b*TS_W+:TS_W] == want_first[b] - 1 &&
         iv_last[b*TS_W+:TS_W] == want_last[b] && iv_after[b*TS_W+:TS_W] == want_last[b] + 1;
 
     a_interval :
-    assert property (disable iff (!rst_n || !$sampled(rst_n_past[1])) $rose(iv_known[b]) |-> placed)
+    assert property (disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) $rose(iv_known[b]) |-> placed)
     else $error("interval of beam %0d does not run from T0 to T0 + SP + L + 14", b);
 
     // Discard an open window once, report nothing of it afterwards and count the skip
@@ -228,21 +228,21 @@ module lsbf_correlator_sva #(
     assert property (discard_now[b] |-> apply_hit[b] && lane_open[b] && !discarded_reg[b]);
 
     a_discard_res :
-    assert property (disable iff (!rst_n || !$sampled(rst_n_past[1])) res_valid && res_beam == b |-> !$past(discarded_reg[b] || discard_now[b]))
+    assert property (disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) res_valid && res_beam == b |-> !$past(discarded_reg[b] || discard_now[b]))
     else $error("res_valid of beam %0d after its window was discarded", b);
 
     a_discard_meas :
-    assert property (disable iff (!rst_n || !$sampled(rst_n_past[1])) meas_valid && meas_beam == b |-> !$past(discarded_reg[b] || discard_now[b]))
+    assert property (disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) meas_valid && meas_beam == b |-> !$past(discarded_reg[b] || discard_now[b]))
     else $error("meas_valid of beam %0d after its window was discarded", b);
 
     a_discard_busy :
-    assert property (disable iff (!rst_n || !$sampled(rst_n)) discard_now[b] && !resolved_reg[b] && !(res_valid_reg && res_beam_reg == b) &&
+    assert property (disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) discard_now[b] && !resolved_reg[b] && !(res_valid_reg && res_beam_reg == b) &&
                      !ctl_rst |=> !busy_reg[b])
     else $error("beam %0d still busy after a discard before its result", b);
   end
 
   a_discard_skip :
-  assert property (disable iff (!rst_n || !$sampled(rst_n)) discard_now != '0 |=> ev_train_skip)
+  assert property (disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) discard_now != '0 |=> ev_train_skip)
   else $error("discard without TRAIN_SKIP");
 
   c_discard :
@@ -255,7 +255,7 @@ module lsbf_correlator_sva #(
   cover property (ev_train_skip);
 
   c_res_back_to_back :
-  cover property (disable iff (!rst_n || !$sampled(rst_n)) res_valid ##1 res_valid);
+  cover property (disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) res_valid ##1 res_valid);
 
   c_trn_wait :
   cover property (trn_win_req && slot_lane_busy[trn_slot]);

@@ -261,12 +261,19 @@ module lsbf_seq_apply_sva #(
     end
   end
 `else
+  // Keep the reset history, so a check leaves out only the first cycle of a reset
+  logic [1:1] rst_n_past;
+
+  always_ff @(posedge clk) begin
+    rst_n_past <= rst_n;
+  end
+
   // Refuse and report late commands
   a_late_refused :
   assert property (@(posedge clk) disable iff (!rst_n) late_rule |-> !accept);
 
   a_late_reported :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) late_rule |=>
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) late_rule |=>
       rsp_valid && rsp_refused &&
       (rsp_reason == `LSBF_REASON_LATE || rsp_reason == `LSBF_REASON_INVALID ||
                rsp_reason == `LSBF_REASON_STALE));
@@ -397,7 +404,7 @@ module lsbf_seq_apply_sva #(
   // verilog_format: off
   property p_applied_on_time;
     logic [ENT_W-1:0] entry;
-    @(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+    @(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
     (accept, entry = take_entry) |=>
         waiting(entry, store, ts_now, load_next, cancel_all) [* 0:$] ##1
         (cancel_all || (held(entry, store) && due(entry, ts_now, load_next, cancel_all)));
@@ -406,7 +413,7 @@ module lsbf_seq_apply_sva #(
   // Apply every entry that leaves the queue in the next cycle
   property p_leaving_applied(int slot);
     logic [ENT_W-1:0] entry;
-    @(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+    @(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
     (queue_valid_reg[slot] &&
          due(queue_entry_reg[slot*ENT_W+:ENT_W], ts_now, load_next, cancel_all),
      entry = queue_entry_reg[slot*ENT_W+:ENT_W]) |=> applied(entry, overridden(entry), apply_out);
@@ -587,7 +594,7 @@ module lsbf_shadow_owner_sva #(
   logic [N_BEAM-1:0] master_q;
   logic [N_BEAM-1:0] free_q;
   logic [N_BEAM-1:0] hold_q;
-  logic [1:1] rst_n_past;
+  logic [2:1] rst_n_past;
 
   // Judge each beam's writers against its shadow state and the generator's hold
   // A software coefficient reaches the bank a cycle after its judgement, so it is
@@ -613,7 +620,7 @@ module lsbf_shadow_owner_sva #(
     master_q    <= master_sel;
     free_q      <= shadow_free;
     hold_q      <= gen_hold;
-    rst_n_past  <= rst_n;
+    rst_n_past  <= {rst_n_past[1], rst_n};
   end
 
 `ifdef FORMAL
@@ -633,7 +640,7 @@ module lsbf_shadow_owner_sva #(
   end
 `else
   a_sw_coef_owner :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1])) &sw_coef_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) &sw_coef_ok);
 
   a_sw_shift_owner :
   assert property (@(posedge clk) disable iff (!rst_n) &sw_shift_ok);

@@ -39,13 +39,13 @@ module lsbf_geometry_sva #(
     else req_first <= !win_req || win_ack;
   end
 
-  // Keep the reset history for the disable conditions. Some simulators read a disable condition
-  // after the edge, so the reset cycle is taken as $sampled(rst_n) and older cycles through
-  // $sampled(rst_n_past).
-  logic [1:1] rst_n_past;
+  // Keep the reset history for the disable conditions. Only the first cycle of a reset is
+  // left out of a check, because its registers still hold their values from before it, while
+  // the later ones hold reset values and are checked into the first cycle after the reset.
+  logic [2:1] rst_n_past;
 
   always_ff @(posedge clk) begin
-    rst_n_past <= rst_n;
+    rst_n_past <= {rst_n_past[1], rst_n};
   end
 
   // Refuse records while the unit is in reset
@@ -67,7 +67,7 @@ module lsbf_geometry_sva #(
   else $error("mast window error without acknowledge");
 
   a_ack_bound :
-  assert property (disable iff (!rst_n || !$sampled(rst_n)) win_req && req_first |-> ##[1:N_BEAM+4] win_ack)
+  assert property (disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) win_req && req_first |-> ##[1:N_BEAM+4] win_ack)
   else $error("mast window request waited too long");
 
   // Give the predictor the RAM, and never two users in one cycle
@@ -81,12 +81,12 @@ module lsbf_geometry_sva #(
 
   // Publish at most once a period
   a_valid_pulse :
-  assert property (disable iff (!rst_n || ctl_rst || !$sampled(rst_n)) geo_valid |=> !geo_valid [* PERIOD - 1])
+  assert property (disable iff (!rst_n || ctl_rst || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) geo_valid |=> !geo_valid [* PERIOD - 1])
   else $error("predictions published twice within a period");
 
   // Raise events on the rising condition only
   a_stale_event :
-  assert property (disable iff (!rst_n || ctl_rst || !$sampled(rst_n_past[1])) ev_nav_stale |-> geo_stale && !$past(geo_stale))
+  assert property (disable iff (!rst_n || ctl_rst || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) ev_nav_stale |-> geo_stale && !$past(geo_stale))
   else $error("stale event without a rising stale flag");
 
   a_stale_rise :
@@ -100,7 +100,7 @@ module lsbf_geometry_sva #(
   else $error("stale flag rose without its event");
 
   a_alarm_event :
-  assert property (disable iff (!rst_n || ctl_rst || !$sampled(rst_n_past[1])) ev_nav_alarm |-> geo_alarm && !$past(geo_alarm))
+  assert property (disable iff (!rst_n || ctl_rst || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) ev_nav_alarm |-> geo_alarm && !$past(geo_alarm))
   else $error("alarm event without a rising alarm flag");
 
   a_events_known :

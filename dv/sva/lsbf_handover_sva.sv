@@ -41,18 +41,18 @@ module lsbf_handover_sva #(
   logic quiet;
   assign quiet = !rst_n || ctl_rst || !ctrl_auto;
 
-  // Keep the reset history for the disable conditions. Some simulators read a disable condition
-  // after the edge, so the reset cycle is taken as $sampled(rst_n) and older cycles through
-  // $sampled(rst_n_past).
-  logic [1:1] rst_n_past;
+  // Keep the reset history for the disable conditions. Only the first cycle of a reset is
+  // left out of a check, because its registers still hold their values from before it, while
+  // the later ones hold reset values and are checked into the first cycle after the reset.
+  logic [2:1] rst_n_past;
 
   always_ff @(posedge clk) begin
-    rst_n_past <= rst_n;
+    rst_n_past <= {rst_n_past[1], rst_n};
   end
 
   // Hold a request and its fields until taken
   a_req_hold :
-  assert property (@(posedge clk) disable iff (quiet || !$sampled(rst_n))
+  assert property (@(posedge clk) disable iff (quiet || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
       req_valid && !req_ready |=> req_valid && $stable(
       req_kind
   ) && $stable(
@@ -66,7 +66,7 @@ module lsbf_handover_sva #(
   ));
 
   a_treq_hold :
-  assert property (@(posedge clk) disable iff (quiet || load_done || !$sampled(rst_n))
+  assert property (@(posedge clk) disable iff (quiet || load_done || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
       treq_valid && !treq_ready |=> treq_valid && $stable(
       treq_beam
   ) && $stable(
@@ -75,7 +75,7 @@ module lsbf_handover_sva #(
 
   // Post nothing that a pending load could land in the old time base
   a_req_not_in_load :
-  assert property (@(posedge clk) disable iff (quiet || !$sampled(rst_n_past[1])) $rose(req_valid) |-> !$past(load_pending));
+  assert property (@(posedge clk) disable iff (quiet || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) $rose(req_valid) |-> !$past(load_pending));
 
   // Give every timed command the lead the sequencer needs
   a_req_lead :
@@ -83,14 +83,14 @@ module lsbf_handover_sva #(
       req_valid && !req_imm |-> req_ts >= ts_now + D_MIN);
 
   a_treq_lead :
-  assert property (@(posedge clk) disable iff (quiet || !$sampled(rst_n_past[1])) $rose(
+  assert property (@(posedge clk) disable iff (quiet || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) $rose(
       treq_valid
   ) |-> treq_start >= ts_now + WIN_LEAD - 1);
 
   // Have the correlator take a window in the cycle it is presented, so its interval is known
   // before an immediate swap judged ahead of it could reach T0
   a_treq_taken :
-  assert property (@(posedge clk) disable iff (quiet || !$sampled(rst_n_past[1])) $rose(treq_valid) |-> treq_ready);
+  assert property (@(posedge clk) disable iff (quiet || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) $rose(treq_valid) |-> treq_ready);
 
   // Swap one beam at a time, never a reserved kind
   a_swap_mask :
@@ -119,7 +119,7 @@ module lsbf_handover_sva #(
           resteer_req[b] |-> beam_mast_valid[b] && active_reg);
 
       a_resteer_free :
-      assert property (@(posedge clk) disable iff (quiet || !$sampled(rst_n_past[1])) resteer_req[b] |-> $past(
+      assert property (@(posedge clk) disable iff (quiet || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) resteer_req[b] |-> $past(
           shadow_state[2*b+:2]
       ) == `LSBF_SHADOW_FREE && !$past(
           train_busy[b]
@@ -127,7 +127,7 @@ module lsbf_handover_sva #(
 
       // Never re-steer a beam in the cycle its window is requested
       a_resteer_window :
-      assert property (@(posedge clk) disable iff (quiet || !$sampled(rst_n_past[1])) resteer_req[b] |-> !$past(
+      assert property (@(posedge clk) disable iff (quiet || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) resteer_req[b] |-> !$past(
           treq_valid && treq_beam == b
       ));
     end
@@ -139,11 +139,11 @@ module lsbf_handover_sva #(
 
   // Stamp a command with the epoch of the cycle that formed it, and hold it
   a_req_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1])) $rose(req_valid) |-> req_epoch == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) $rose(req_valid) |-> req_epoch == $past(
       epoch_now
   ));
   a_req_epoch_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) req_valid && !req_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) req_valid && !req_ready |=> $stable(
       req_epoch
   ));
 

@@ -92,13 +92,13 @@ module lsbf_ingest_sva #(
     end
   endgenerate
 
-  // Keep the reset history for the disable conditions. Some simulators read a disable condition
-  // after the edge, so the reset cycle is taken as $sampled(rst_n) and older cycles through
-  // $sampled(rst_n_past).
-  logic [1:1] rst_n_past;
+  // Keep the reset history for the disable conditions. Only the first cycle of a reset is
+  // left out of a check, because its registers still hold their values from before it, while
+  // the later ones hold reset values and are checked into the first cycle after the reset.
+  logic [2:1] rst_n_past;
 
   always_ff @(posedge clk) begin
-    rst_n_past <= rst_n;
+    rst_n_past <= {rst_n_past[1], rst_n};
   end
 
   // Check the tag and the combined valid
@@ -115,7 +115,7 @@ module lsbf_ingest_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) x_any == |(x_valid & elem_en_q));
 
   a_sat_event_quiet_in_reset :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1])) $past(rx_rst) |-> !sat_event);
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) $past(rx_rst) |-> !sat_event);
 
   // Check each element
   generate
@@ -219,7 +219,7 @@ module lsbf_ingest_sva #(
   endgenerate
 
   a_sat_event_counted :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1]))
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2])))
       sat_event && !cnt_clr_q |=> |(sat_moved | sat_full));
 
 endmodule

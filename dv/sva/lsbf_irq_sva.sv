@@ -40,26 +40,27 @@ module lsbf_irq_sva (
   endclocking
 
   // The disable term reads rst_n after the edge, so the last low cycle is
-  // still checked. A property that spans two cycles also needs sampled rst_n
-  // high in the earlier one, or it compares the registers before and after a
-  // reset of one or two cycles.
+  // still checked. A property that spans two cycles skips the first cycle of
+  // a reset, whose registers still hold their values from before it, so a
+  // reset of one cycle is not compared across. The last cycle of a longer
+  // reset holds reset values and is checked.
   default disable iff (!rst_n);
 
   // Register the OR of enabled status bits
   a_irq_or :
-  assert property (rst_n |=> irq == $past(|(int_stat & int_sig_en)));
+  assert property ((rst_n || !$past(rst_n)) |=> irq == $past(|(int_stat & int_sig_en)));
 
   // Clear a status bit only by a 1 written to INT_STAT
   a_clear_by_w1c :
-  assert property (rst_n |=> ($past(int_stat) & ~int_stat & ~$past(clear)) == '0);
+  assert property ((rst_n || !$past(rst_n)) |=> ($past(int_stat) & ~int_stat & ~$past(clear)) == '0);
 
   // Set a status bit only by an enabled event or force
   a_set_by_event :
-  assert property (rst_n |=> (int_stat & ~$past(int_stat) & ~$past(set)) == '0);
+  assert property ((rst_n || !$past(rst_n)) |=> (int_stat & ~$past(int_stat) & ~$past(set)) == '0);
 
   // Let a set win over a clear in the same cycle
   a_set_wins :
-  assert property (rst_n |=> ($past(set) & ~int_stat) == '0);
+  assert property ((rst_n || !$past(rst_n)) |=> ($past(set) & ~int_stat) == '0);
 
   // Cover a set meeting a clear of the same bit
   c_set_meets_clear :
@@ -157,19 +158,19 @@ module lsbf_regs_sva (
   a_ctl_len :
   assert property (ctl_rst |-> ctl_age < RST_LEN);
   a_rx_end :
-  assert property ($past(rst_n) && $fell(rx_rst) |-> $past(rx_age) == RST_LEN - 1);
+  assert property (($past(rst_n) || !$past(rst_n, 2)) && $fell(rx_rst) |-> $past(rx_age) == RST_LEN - 1);
   a_tx_end :
-  assert property ($past(rst_n) && $fell(tx_rst) |-> $past(tx_age) == RST_LEN - 1);
+  assert property (($past(rst_n) || !$past(rst_n, 2)) && $fell(tx_rst) |-> $past(tx_age) == RST_LEN - 1);
   a_ctl_end :
-  assert property ($past(rst_n) && $fell(ctl_rst) |-> $past(ctl_age) == RST_LEN - 1);
+  assert property (($past(rst_n) || !$past(rst_n, 2)) && $fell(ctl_rst) |-> $past(ctl_age) == RST_LEN - 1);
 
   // Start a soft reset only in the acknowledge cycle of a write
   a_rx_start :
-  assert property ($past(rst_n) && $rose(rx_rst) |-> write_done);
+  assert property (($past(rst_n) || !$past(rst_n, 2)) && $rose(rx_rst) |-> write_done);
   a_tx_start :
-  assert property ($past(rst_n) && $rose(tx_rst) |-> write_done);
+  assert property (($past(rst_n) || !$past(rst_n, 2)) && $rose(tx_rst) |-> write_done);
   a_ctl_start :
-  assert property ($past(rst_n) && $rose(ctl_rst) |-> write_done && ctl_rst_start);
+  assert property (($past(rst_n) || !$past(rst_n, 2)) && $rose(ctl_rst) |-> write_done && ctl_rst_start);
   a_ctl_restart :
   assert property (ctl_restart |-> ctl_rst_start);
   a_ctl_first :
@@ -177,27 +178,27 @@ module lsbf_regs_sva (
 
   // Pulse the counter clear in the cycle before a write acknowledges
   a_cnt_clr :
-  assert property (rst_n && cnt_clr |=> write_done);
+  assert property ((rst_n || !$past(rst_n)) && cnt_clr |=> write_done);
 
   // Drop the timestamp arm at the load that consumed it
   a_arm_clear :
-  assert property (rst_n && load_arm && load_done |=> !load_arm);
+  assert property ((rst_n || !$past(rst_n)) && load_arm && load_done |=> !load_arm);
   a_arm_set :
-  assert property ($past(rst_n) && $rose(load_arm) |-> write_done);
+  assert property (($past(rst_n) || !$past(rst_n, 2)) && $rose(load_arm) |-> write_done);
 
   // Hold the software command until taken, inside its write
   a_push_hold :
-  assert property (rst_n && sw_req_valid && !sw_req_ready |=>
+  assert property ((rst_n || !$past(rst_n)) && sw_req_valid && !sw_req_ready |=>
       sw_req_valid && $stable(sw_req_payload));
   a_push_in_write :
   assert property (sw_req_valid |-> reg_req && reg_we && !reg_ack);
   a_push_one :
-  assert property (rst_n && sw_req_valid && sw_req_ready |=>
+  assert property ((rst_n || !$past(rst_n)) && sw_req_valid && sw_req_ready |=>
       !sw_req_valid && (rsp_valid && rsp_src == `LSBF_SRC_SW));
 
   // Stamp a push with the epoch of the cycle it is first presented in
   a_push_epoch :
-  assert property ($past(rst_n) && $rose(sw_req_valid) |-> sw_req_epoch == $past(epoch_reg));
+  assert property (($past(rst_n) || !$past(rst_n, 2)) && $rose(sw_req_valid) |-> sw_req_epoch == $past(epoch_reg));
 
   // Keep the training select equal to CTRL.AUTO
   a_treq_auto :
@@ -205,7 +206,7 @@ module lsbf_regs_sva (
 
   // Expect coefficient data two cycles after the read strobe
   a_coef_latency :
-  assert property (rst_n && coef_rd_en ##1 rst_n |=> coef_rd_valid);
+  assert property ((rst_n || !$past(rst_n)) && coef_rd_en ##1 (rst_n || !$past(rst_n)) |=> coef_rd_valid);
 
 endmodule
 /* verilator lint_on DECLFILENAME */

@@ -97,30 +97,30 @@ module lsbf_rotator_sva #(
     sat_hist   <= {sat_hist[LATENCY-2:0], in_sat};
   end
 
-  // Keep the reset history for the disable conditions. Some simulators read a disable condition
-  // after the edge, so the reset cycle is taken as $sampled(rst_n) and older cycles through
-  // $sampled(rst_n_past).
-  logic [LATENCY:1] rst_n_past;
+  // Keep the reset history for the disable conditions. Only the first cycle of a reset is
+  // left out of a check, because its registers still hold their values from before it, while
+  // the later ones hold reset values and are checked into the first cycle after the reset.
+  logic [LATENCY + 1:1] rst_n_past;
 
   always_ff @(posedge clk) begin
-    rst_n_past <= {rst_n_past[LATENCY-1:1], rst_n};
+    rst_n_past <= {rst_n_past[LATENCY:1], rst_n};
   end
 
   a_valid_follows :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
       (in_valid && !rx_rst) ##1 (!rx_rst) [* LATENCY - 1] |=> out_valid);
 
   a_valid_source :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(&rst_n_past[LATENCY:1])) out_valid |-> valid_hist[LATENCY-1]);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(|(~rst_n_past[LATENCY:1] & rst_n_past[LATENCY+1:2]))) out_valid |-> valid_hist[LATENCY-1]);
 
   a_valid_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) rx_rst |=> !out_valid [* LATENCY]);
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) rx_rst |=> !out_valid [* LATENCY]);
 
   a_ts_follows :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(&rst_n_past[LATENCY:1])) out_valid |-> out_ts == ts_hist[LATENCY-1]);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(|(~rst_n_past[LATENCY:1] & rst_n_past[LATENCY+1:2]))) out_valid |-> out_ts == ts_hist[LATENCY-1]);
 
   a_sat_kept :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(&rst_n_past[LATENCY:1]))
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(|(~rst_n_past[LATENCY:1] & rst_n_past[LATENCY+1:2])))
       out_valid |-> (out_sat & sat_hist[LATENCY-1]) == sat_hist[LATENCY-1]);
 
   genvar b;
@@ -212,13 +212,13 @@ module lsbf_beam_out_sva #(
     clr_prev_2 <= clr_prev;
   end
 
-  // Keep the reset history for the disable conditions. Some simulators read a disable condition
-  // after the edge, so the reset cycle is taken as $sampled(rst_n) and older cycles through
-  // $sampled(rst_n_past).
-  logic [LATENCY:1] rst_n_past;
+  // Keep the reset history for the disable conditions. Only the first cycle of a reset is
+  // left out of a check, because its registers still hold their values from before it, while
+  // the later ones hold reset values and are checked into the first cycle after the reset.
+  logic [LATENCY + 1:1] rst_n_past;
 
   always_ff @(posedge clk) begin
-    rst_n_past <= {rst_n_past[LATENCY-1:1], rst_n};
+    rst_n_past <= {rst_n_past[LATENCY:1], rst_n};
   end
 
   genvar p, q;
@@ -235,59 +235,59 @@ module lsbf_beam_out_sva #(
       end
 
       a_valid_follows :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
           (in_valid && enable[p] && !rx_rst) ##1 (!rx_rst) [* LATENCY - 1] |=> m_beam_tvalid[p]);
 
       a_valid_source :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(&rst_n_past[LATENCY:1]))
+      assert property (@(posedge clk) disable iff (!rst_n || $sampled(|(~rst_n_past[LATENCY:1] & rst_n_past[LATENCY+1:2])))
           m_beam_tvalid[p] |-> valid_hist[LATENCY-1][p]);
 
       a_valid_cleared :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
           rx_rst |=> !m_beam_tvalid[p] [* LATENCY]);
 
       a_tuser :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(&rst_n_past[LATENCY:1]))
+      assert property (@(posedge clk) disable iff (!rst_n || $sampled(|(~rst_n_past[LATENCY:1] & rst_n_past[LATENCY+1:2])))
           m_beam_tvalid[p] |-> m_beam_tuser[p*TS_W+:TS_W] == ts_hist[LATENCY-1]);
 
       a_tdata :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(&rst_n_past[LATENCY:1]))
+      assert property (@(posedge clk) disable iff (!rst_n || $sampled(|(~rst_n_past[LATENCY:1] & rst_n_past[LATENCY+1:2])))
           m_beam_tvalid[p] |-> m_beam_tdata[p*CPLX_W+:CPLX_W] == data_hist[LATENCY-1][p]);
 
       a_tid :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(&rst_n_past[LATENCY:1]))
+      assert property (@(posedge clk) disable iff (!rst_n || $sampled(|(~rst_n_past[LATENCY:1] & rst_n_past[LATENCY+1:2])))
           m_beam_tvalid[p] |-> m_beam_tid[p*TID_W+:TID_W] == tid_hist[LATENCY-1][p]);
 
       // Counters clear, hold at the top and step by one saturated sample
       // The clear is registered once, so it acts a cycle after cnt_clr.
       a_clear :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1])) clr_prev |=> count[p] == 0);
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) clr_prev |=> count[p] == 0);
 
       a_step :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1]))
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2])))
           !clr_prev |=> count[p] == count_prev[p] || {1'b0, count[p]} == {1'b0, count_prev[p]} + 1'b1);
 
       a_held_at_max :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1]))
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2])))
           !clr_prev && count[p] == CNT_MAX |=> count[p] == CNT_MAX);
 
       a_counts_sat :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1]))
+      assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2])))
           in_valid && in_sat[p] && !rx_rst && !clr_prev && count[p] != CNT_MAX
           |=> count[p] == count_prev[p] + 1'b1);
 
       a_count_source :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(&rst_n_past[2:1]))
+      assert property (@(posedge clk) disable iff (!rst_n || $sampled(|(~rst_n_past[2:1] & rst_n_past[3:2])))
           !clr_prev_2 && count[p] != count_prev[p] |-> sat_prev[p]);
     end
   endgenerate
 
   a_event_follows :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
       in_valid && |in_sat && !rx_rst |=> sat_event);
 
   a_event_source :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1])) sat_event |-> |sat_prev);
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) sat_event |-> |sat_prev);
 
 endmodule
 

@@ -116,13 +116,13 @@ module lsbf_sequencer_sva #(
   assign any_apply = (apply_swap != '0) || (apply_nco != '0) || apply_map;
 
 `ifndef FORMAL
-  // Keep the reset history for the disable conditions. Some simulators read a disable condition
-  // after the edge, so the reset cycle is taken as $sampled(rst_n) and older cycles through
-  // $sampled(rst_n_past).
-  logic [2:1] rst_n_past;
+  // Keep the reset history for the disable conditions. Only the first cycle of a reset is
+  // left out of a check, because its registers still hold their values from before it, while
+  // the later ones hold reset values and are checked into the first cycle after the reset.
+  logic [3:1] rst_n_past;
 
   always_ff @(posedge clk) begin
-    rst_n_past <= {rst_n_past[1], rst_n};
+    rst_n_past <= {rst_n_past[2:1], rst_n};
   end
 
   // Keep the apply compare time at now + A + 1 in every cycle
@@ -151,13 +151,13 @@ module lsbf_sequencer_sva #(
       req_valid[SW] && !req_valid[HO] && !req_valid[TRK] && !blocked |-> req_ready[SW]);
 
   a_rsp_after_take :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) (req_ready != '0) |=> rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) (req_ready != '0) |=> rsp_valid);
 
   a_rsp_only_after_take :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) (req_ready == '0) |=> !rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) (req_ready == '0) |=> !rsp_valid);
 
   a_rsp_source :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) (req_ready != '0) |=> rsp_src == 2'($past(
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) (req_ready != '0) |=> rsp_src == 2'($past(
       req_ready[HO] ? HO : req_ready[TRK] ? TRK : SW
   )));
 
@@ -182,39 +182,39 @@ module lsbf_sequencer_sva #(
 
   // Free the shadows in the cycle after the cancel, beside the applies decided before it
   a_ctl_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1])) ctl_free == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) ctl_free == $past(
       queue_cancel && !load_done
   ));
 
   a_cancel_empties :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) queue_cancel |=> queue_valid_reg == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) queue_cancel |=> queue_valid_reg == '0);
 
   // A cancel is reported in the cycle after it, as the refusals
   a_cancel_number :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1])) ev_cancel |-> cancel_num == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) ev_cancel |-> cancel_num == $past(
       (queue_cancel ? valid_count + CNT_W'(ins_valid_reg) : CNT_W'(0)) + CNT_W'(stale_take)
   ));
 
   a_cancel_event :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
       queue_cancel && valid_count + CNT_W'(ins_valid_reg) != '0 |=> ev_cancel);
 
   a_cancel_only_after :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1])) ev_cancel |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) ev_cancel |-> $past(
       queue_cancel || stale_take
   ));
 
   // Refuse a command from an old epoch as stale and count it as cancelled
   a_stale_refused :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n)) stale_take |-> swap_queued == '0 ##1
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) stale_take |-> swap_queued == '0 ##1
       rsp_valid && rsp_refused && rsp_reason == `LSBF_REASON_STALE && ev_cancel);
 
   a_stale_only_old :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
       (req_ready != '0) && !stale_take |=> rsp_reason != `LSBF_REASON_STALE);
 
   a_full_only_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n))
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
       (req_ready != '0) && queue_count != CNT_W'(DEPTH) |=> rsp_reason != `LSBF_REASON_FULL);
 
   // Holds while the time base stays clear of the 64-bit wrap
@@ -345,7 +345,7 @@ module lsbf_sequencer_sva #(
   generate
     for (genvar b = 0; b < N_BEAM; b++) begin : g_hit
       a_hit_rule :
-      assert property (@(posedge clk) disable iff (!rst_n || !$sampled(&rst_n_past[2:1]))
+      assert property (@(posedge clk) disable iff (!rst_n || $sampled(|(~rst_n_past[2:1] & rst_n_past[3:2])))
           (apply_swap[b] || apply_nco[b]) && now_apply_q == now_apply_qq + 1'b1 |->
           apply_hit[b] == hit_want[b])
       else $error("beam %0d apply flagged %0b", b, $sampled(apply_hit[b]));

@@ -96,13 +96,13 @@ module lsbf_solver_sva #(
 
   default disable iff (!rst_n);
 
-  // Keep the reset history for the disable conditions. Some simulators read a disable condition
-  // after the edge, so the reset cycle is taken as $sampled(rst_n) and older cycles through
-  // $sampled(rst_n_past).
-  logic [2:1] rst_n_past;
+  // Keep the reset history for the disable conditions. Only the first cycle of a reset is
+  // left out of a check, because its registers still hold their values from before it, while
+  // the later ones hold reset values and are checked into the first cycle after the reset.
+  logic [3:1] rst_n_past;
 
   always_ff @(posedge clk) begin
-    rst_n_past <= {rst_n_past[1], rst_n};
+    rst_n_past <= {rst_n_past[2:1], rst_n};
   end
 
   // Report each accepted result once, and nothing for cleared solves
@@ -110,7 +110,7 @@ module lsbf_solver_sva #(
   assert property (sol_valid |-> sol_beam < N_BEAM && busy_reg[sol_beam]);
 
   a_no_result_in_soft_reset :
-  assert property (disable iff (!rst_n || !$sampled(rst_n)) ctl_rst |=> !sol_valid);
+  assert property (disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) ctl_rst |=> !sol_valid);
 
   // The correlator holds a beam's result until its weights are reported
   a_no_result_while_solving :
@@ -143,10 +143,10 @@ module lsbf_solver_sva #(
   // weights only in its publication
   for (genvar b = 0; b < N_BEAM; b++) begin : g_publish
     a_publish_unheld :
-    assert property (disable iff (!rst_n || !$sampled(&rst_n_past[2:1])) sol_valid && sol_beam == b |-> !$past(gen_hold[b], 2));
+    assert property (disable iff (!rst_n || $sampled(|(~rst_n_past[2:1] & rst_n_past[3:2]))) sol_valid && sol_beam == b |-> !$past(gen_hold[b], 2));
 
     a_weights_whole :
-    assert property (disable iff (!rst_n || !$sampled(rst_n_past[1])) !(sol_valid && sol_beam == b) |-> $stable(
+    assert property (disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) !(sol_valid && sol_beam == b) |-> $stable(
         w_flat[b*N_ELEM*CPLX_W+:N_ELEM*CPLX_W]
     ) && $stable(
         w_exp[b*EXP_W+:EXP_W]

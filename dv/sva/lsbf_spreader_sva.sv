@@ -73,18 +73,18 @@ module lsbf_spreader_sva #(
   ))
   else $error("m_elem_tdata unknown while valid");
 
-  // Keep the reset history for the disable conditions. Some simulators read a disable condition
-  // after the edge, so the reset cycle is taken as $sampled(rst_n) and older cycles through
-  // $sampled(rst_n_past).
-  logic [1:1] rst_n_past;
+  // Keep the reset history for the disable conditions. Only the first cycle of a reset is
+  // left out of a check, because its registers still hold their values from before it, while
+  // the later ones hold reset values and are checked into the first cycle after the reset.
+  logic [2:1] rst_n_past;
 
   always_ff @(posedge clk) begin
-    rst_n_past <= rst_n;
+    rst_n_past <= {rst_n_past[1], rst_n};
   end
 
   // Check that an underflow needs a cycle that took samples with a gap
   a_underflow_cause :
-  assert property (@(posedge clk) disable iff (!rst_n || !$sampled(rst_n_past[1])) ev_tx_underflow |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) ev_tx_underflow |-> $past(
       s_tx_tready[0]
   ) && !$past(
       &s_tx_tvalid

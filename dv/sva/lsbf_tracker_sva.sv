@@ -36,18 +36,18 @@ module lsbf_tracker_sva #(
   logic quiet;
   assign quiet = !rst_n || ctl_rst;
 
-  // Keep the reset history for the disable conditions. Some simulators read a disable condition
-  // after the edge, so the reset cycle is taken as $sampled(rst_n) and older cycles through
-  // $sampled(rst_n_past).
-  logic [1:1] rst_n_past;
+  // Keep the reset history for the disable conditions. Only the first cycle of a reset is
+  // left out of a check, because its registers still hold their values from before it, while
+  // the later ones hold reset values and are checked into the first cycle after the reset.
+  logic [2:1] rst_n_past;
 
   always_ff @(posedge clk) begin
-    rst_n_past <= rst_n;
+    rst_n_past <= {rst_n_past[1], rst_n};
   end
 
   // Hold a load and its fields until taken
   a_req_hold :
-  assert property (@(posedge clk) disable iff (quiet || !$sampled(rst_n))
+  assert property (@(posedge clk) disable iff (quiet || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
       req_valid && !req_ready |=> req_valid && $stable(
       req_beam
   ) && $stable(
@@ -67,7 +67,7 @@ module lsbf_tracker_sva #(
   assert property (@(posedge clk) disable iff (quiet) req_valid |-> req_ts >= ts_now + D_MIN);
 
   a_req_not_in_load :
-  assert property (@(posedge clk) disable iff (quiet || !$sampled(rst_n_past[1])) $rose(req_valid) |-> !$past(load_pending));
+  assert property (@(posedge clk) disable iff (quiet || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) $rose(req_valid) |-> !$past(load_pending));
 
   // Keep every mode code defined
   generate
@@ -149,7 +149,7 @@ module lsbf_tracker_sva #(
     );
 
   a_move_checked :
-  assert property (@(posedge clk) disable iff (quiet || !$sampled(rst_n_past[1])) (move_reg & ~$past(check_reg)) == '0);
+  assert property (@(posedge clk) disable iff (quiet || (!$sampled(rst_n_past[1]) && $sampled(rst_n_past[2]))) (move_reg & ~$past(check_reg)) == '0);
 
   c_moved :
   cover property (@(posedge clk) disable iff (quiet) move_reg != '0);
