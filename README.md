@@ -14,9 +14,9 @@ through addressed read ports, and timed commands carry the epoch of the time
 base they were planned on. Immediate swaps and the tracker's loads stay out
 of each beam's training measurement, and a timed command inside one
 discards that window. In synthesis of the default build every path meets
-400 MHz except the reset's between the units, whose buffers belong to a
-layout of the whole top level, and every top-level unit is laid out and
-proved equal to its RTL. Every feature below is built and verified at the
+400 MHz except those from the reset port, whose buffers between the units
+belong to a layout of the whole top level, and every top-level unit is laid
+out and proved equal to its RTL. Every feature below is built and verified at the
 block's ports. The known issues document in `doc/` names every target that the
 design still misses and every weakness, among them the adaptive weights'
 partial cancellation of the mast, whose own training sequence is still in
