@@ -188,11 +188,11 @@ coverage script finds them in the source and names them in its output
      - Branches
    * - Each point once in the source, over every build of the run (the
        target's figure, 90% each)
-     - 98.6% (1,209 of 1,226)
-     - 97.8% (1,476 of 1,509)
+     - 98.8% (1,361 of 1,377)
+     - 97.9% (1,663 of 1,699)
    * - Each point in each instance of the default build
-     - 95.3% (1,419 of 1,489)
-     - 95.3% (1,589 of 1,667)
+     - 95.6% (1,592 of 1,665)
+     - 94.8% (1,816 of 1,915)
 
 These figures come from ``make coverage`` in the test command on a clean
 clone, over every entry of ``dv/vl/coverage.list``: 83 passed top-level tests
@@ -201,8 +201,8 @@ solver testbench's ``fallback`` case at ``N_ELEM`` 4.
 Counted once in the source, the lowest files are ``lsbf_ho_decide.v`` (78%
 of lines: the clamps of the speed to plus or minus 2,048 m/s are never
 reached),
-``lsbf_coef_gen_scale.v`` (84%), ``lsbf_coef_gen_req.v`` (89%),
-``lsbf_geo_extrap.v`` (90%) and ``lsbf_geo_beam.v`` (93%).
+``lsbf_geo_extrap.v`` (90%), ``lsbf_geo_beam.v`` (93%),
+``lsbf_coef_gen_txg.v`` (93%) and ``lsbf_regs_adapt.v`` (94%).
 ``lsbf_tracker.v`` reaches 98% of lines and 87% of branches with its
 testbench, against 73% of branches at the top level alone. Counted in each
 instance of the default build, the lowest are ``lsbf_beam_bits.vh`` (58%),
@@ -773,9 +773,9 @@ Weaknesses
        are read at their sampled values.
    * - CI time
      - The test command (lint, test, elab, coverage, formal and mutants on
-       one set of eight job slots) passed in 1,694 s in a clean clone with
+       one set of eight job slots) passed in 1,370 s in a clean clone with
        an empty home folder, within the half hour aimed at, but not with
-       much to spare. ``make coverage`` ended last (1,693 s), and the build
+       much to spare. ``make coverage`` ended last (1,339 s), and the build
        of its default Verilator bench is the longest single step. ``make
        formal`` took under two minutes. It has not been timed on an idle
        machine. Under a load average near 80, single top-level tests at

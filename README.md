@@ -105,7 +105,7 @@ page in `tools/`.
 | Layout of each top-level unit on its own, ASAP7, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 21 of 21 units: every net routed, no DRC violation, worst setup slack +130.5 ps (correlator, WC), worst hold slack +8.5 ps (navigation registers, BC) | `make pnr` |
 | Equivalence of each routed unit with its RTL at the layout's sizes | proved | 21 of 21 proved equal (reads past an array's end are left unknown in the reference, see the known issues) | `make pnr` |
 | Gate level, synthesized top level at `N_ELEM` 4, `N_BEAM` 1, `N_TAP` 1, `N_MAST` 16, cell models without timing | one top-level test passes; every control output known after reset from unknown state | `ctl_regs` passed all 6,476 checks on the 417,893-cell netlist, and every control output was known in the 64 cycles after reset | `make gates` |
-| Line and branch coverage of the RTL, each point once in the source over the builds of the run | 90% of lines and 90% of branches, every cover point of the verification plan hit | 98.9% of lines and 97.8% of branches; 95.6% and 94.7% counted in each instance of the default build; 26 of 26 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, each point once in the source over the builds of the run | 90% of lines and 90% of branches, every cover point of the verification plan hit | 98.8% of lines and 97.9% of branches; 95.6% and 94.8% counted in each instance of the default build; 26 of 26 cover points hit | `make coverage` |
 | Deliberate one-line faults | 30 drawn across the units, and two in each file that a later change touched | 136 rows: 101 caught by their recorded test, 22 proved equivalent, 9 whose line is gone, 2 waived and 2 that survive (known issues) | `make mutants` |
 | Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 11.46 Hz rms over 905 points in the default build (frames of 1 ms, 5 ms window at closest approach, seed 351, the mast sending its training sequences at 0 dB, reset `TRAIN_SPACING`); 14.68 Hz rms in the reduced build (4 elements, 3 beams, 1 tap, frames of 80,000 samples, 24 frames before the window) | `make test` (`nav_mast_pass`), `make test-long` (`nav_mast_pass_long`) |
 
@@ -130,11 +130,9 @@ samples so that it fits CI. The default build with 1 ms frames over a 5 ms
 window (about 4.4 million cycles, about 20 minutes of simulation and three
 of checking on a loaded machine) runs in `make test-long`. The known issues
 document in `doc/` gives synthesis per unit and lists every missed target,
-failing test and weakness. On the reworked RTL the test command was run in
-its parts, not as one command in a clean clone: `make test` passed all
-130 top-level entries and every unit case apart from the two listed known
-failures (the sequencer's last assertion was added after it and ran on four
-tests), `make
-formal` proved all five jobs, `make lint` and `make elab` passed, and `make
-mutants` was rechecked row by row, and `make coverage` passed in 504 s on
-an otherwise idle machine.
+failing test and weakness. The test command passed in a clean clone with
+an empty home folder in 1,370 s on eight job slots: every one of the 157
+top-level entries, every unit case but the two listed known failures, the
+five proofs, and a verdict for every row of the fault table. The
+residual-frequency figure of the default build was measured again on this
+RTL with `make test-long` (1,643 s, on a machine shared with other runs).
