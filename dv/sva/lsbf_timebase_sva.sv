@@ -29,16 +29,11 @@ module lsbf_timebase_sva (
 
   logic running_q;
   logic [TS_W-1:0] load_value_q;
-  logic [1:1] rst_n_past;
 
-  // Mark cycles whose previous cycle was out of reset
+  // Mark cycles whose previous cycle was out of reset, which also leaves only
+  // the first cycle of a reset out of the checks below
   always_ff @(posedge clk) begin
     running_q <= rst_n;
-  end
-
-  // Keep the reset history, so a check leaves out only the first cycle of a reset
-  always_ff @(posedge clk) begin
-    rst_n_past <= rst_n;
   end
 
   // Keep the value armed at the sync that starts a load
@@ -72,17 +67,17 @@ module lsbf_timebase_sva (
   ));
 
   a_load_starts :
-  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(running_q)))
       frame_sync && load_arm && !load_pending |=> load_pending);
 
   a_load_window :
-  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(running_q)))
       !load_pending ##1 load_pending |->
       (load_pending && !load_done) [* D_LOAD - 1] ##1 (load_pending && load_done) ##1 !load_pending);
 
   // Warn of the load cycle exactly one cycle ahead
   a_load_soon :
-  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) load_soon |=> load_done);
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(running_q))) load_soon |=> load_done);
 
   a_load_soon_before :
   assert property (@(posedge clk) disable iff (!rst_n) running_q && load_done |-> $past(load_soon));
@@ -119,16 +114,16 @@ module lsbf_timebase_sva (
   ));
 
   a_load_next :
-  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(running_q)))
       load_done |=> frame_next == frame_last + TS_W'($past(
       cfg_frame_len
   )));
 
   a_no_boundary_pending :
-  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1]))) load_pending |=> !frame_boundary);
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(running_q))) load_pending |=> !frame_boundary);
 
   a_sync_is_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(rst_n_past[1])))
+  assert property (@(posedge clk) disable iff (!rst_n || (!$sampled(rst_n) && $sampled(running_q)))
       frame_sync && !load_pending |=> frame_boundary);
 
 `else
