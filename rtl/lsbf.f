@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/lsbf_rst_buf.v
 rtl/lsbf_delay.v
 rtl/lsbf_cmul_parts.v
 rtl/lsbf_cmul.v

@@ -495,9 +495,139 @@ module lsbf_top #(
   assign req_epoch[`LSBF_SRC_SW] = sw_req_epoch;
   assign req_epoch[`LSBF_SRC_HO] = ho_req_epoch;
 
+  // Each unit takes its reset from a buffer cell of its own. The reset port's
+  // net then carries one known load per unit instead of the first reset
+  // buffers of every unit, which synthesis of the top level cannot see while
+  // the units are built apart.
+  wire rst_n_timebase;
+  wire rst_n_axil;
+  wire rst_n_regs;
+  wire rst_n_regs_adapt;
+  wire rst_n_sequencer;
+  wire rst_n_beam_state;
+  wire rst_n_ingest;
+  wire rst_n_coef_bank;
+  wire rst_n_combiner;
+  wire rst_n_rotator;
+  wire rst_n_beam_out;
+  wire rst_n_spreader;
+  wire rst_n_train_manual;
+  wire rst_n_correlator;
+  wire rst_n_coef_gen;
+  wire rst_n_regs_nav;
+  wire rst_n_geometry;
+  wire rst_n_regs_ho;
+  wire rst_n_handover;
+  wire rst_n_tracker;
+  wire rst_n_solver;
+
+  lsbf_rst_buf u_rst_timebase (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_timebase)
+  );
+
+  lsbf_rst_buf u_rst_axil (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_axil)
+  );
+
+  lsbf_rst_buf u_rst_regs (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_regs)
+  );
+
+  lsbf_rst_buf u_rst_regs_adapt (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_regs_adapt)
+  );
+
+  lsbf_rst_buf u_rst_sequencer (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_sequencer)
+  );
+
+  lsbf_rst_buf u_rst_beam_state (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_beam_state)
+  );
+
+  lsbf_rst_buf u_rst_ingest (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_ingest)
+  );
+
+  lsbf_rst_buf u_rst_coef_bank (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_coef_bank)
+  );
+
+  lsbf_rst_buf u_rst_combiner (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_combiner)
+  );
+
+  lsbf_rst_buf u_rst_rotator (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_rotator)
+  );
+
+  lsbf_rst_buf u_rst_beam_out (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_beam_out)
+  );
+
+  lsbf_rst_buf u_rst_spreader (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_spreader)
+  );
+
+  lsbf_rst_buf u_rst_train_manual (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_train_manual)
+  );
+
+  lsbf_rst_buf u_rst_correlator (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_correlator)
+  );
+
+  lsbf_rst_buf u_rst_coef_gen (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_coef_gen)
+  );
+
+  lsbf_rst_buf u_rst_regs_nav (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_regs_nav)
+  );
+
+  lsbf_rst_buf u_rst_geometry (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_geometry)
+  );
+
+  lsbf_rst_buf u_rst_regs_ho (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_regs_ho)
+  );
+
+  lsbf_rst_buf u_rst_handover (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_handover)
+  );
+
+  lsbf_rst_buf u_rst_tracker (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_tracker)
+  );
+
+  lsbf_rst_buf u_rst_solver (
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_solver)
+  );
   lsbf_timebase u_timebase (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_timebase),
       .frame_sync    (frame_sync),
       .cfg_frame_len (cfg_frame_len),
       .cfg_load_value(cfg_load_value),
@@ -526,7 +656,7 @@ module lsbf_top #(
 
   lsbf_axil_slave u_axil (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_axil),
       .s_axil_awaddr (s_axil_awaddr),
       .s_axil_awprot (s_axil_awprot),
       .s_axil_awvalid(s_axil_awvalid),
@@ -563,7 +693,7 @@ module lsbf_top #(
       .N_MAST(N_MAST)
   ) u_regs (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n_regs),
       .reg_req          (reg_req),
       .reg_we           (reg_we),
       .reg_addr         (reg_addr),
@@ -674,7 +804,7 @@ module lsbf_top #(
       .N_BEAM(N_BEAM)
   ) u_regs_adapt (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n_regs_adapt),
       .win_req          (win_req[`LSBF_WIN_ADP]),
       .win_we           (win_we),
       .win_addr         (win_addr),
@@ -730,7 +860,7 @@ module lsbf_top #(
       .N_BEAM(N_BEAM)
   ) u_sequencer (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n_sequencer),
       .ctl_rst        (ctl_rst),
       .ctl_rst_start  (ctl_rst_start),
       .now_seq        (now_seq),
@@ -784,7 +914,7 @@ module lsbf_top #(
       .N_BEAM(N_BEAM)
   ) u_beam_state (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_beam_state),
       .ctl_free      (ctl_free),
       .sw_ctrl_we    (sw_ctrl_we),
       .sw_ready      (sw_ready),
@@ -808,7 +938,7 @@ module lsbf_top #(
       .N_ELEM(N_ELEM)
   ) u_ingest (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_n_ingest),
       .rx_rst       (rx_rst),
       .s_elem_tvalid(s_elem_tvalid),
       .s_elem_tdata (s_elem_tdata),
@@ -835,7 +965,7 @@ module lsbf_top #(
       .N_TAP (N_TAP)
   ) u_coef_bank (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n_coef_bank),
       .wr_en            (coef_wr_en),
       .wr_bank          (coef_wr_bank),
       .wr_beam          (coef_wr_beam),
@@ -880,7 +1010,7 @@ module lsbf_top #(
       .N_TAP (N_TAP)
   ) u_combiner (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (rst_n_combiner),
       .rx_rst (rx_rst),
       .x_data (x_data),
       .x_any  (x_any),
@@ -915,7 +1045,7 @@ module lsbf_top #(
       .N_BEAM(N_BEAM)
   ) u_rotator (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_n_rotator),
       .rx_rst   (rx_rst),
       .in_valid (z_valid),
       .in_ts    (z_ts),
@@ -933,7 +1063,7 @@ module lsbf_top #(
       .N_BEAM(N_BEAM)
   ) u_beam_out (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_n_beam_out),
       .rx_rst       (rx_rst),
       .in_valid     (r_valid),
       .in_ts        (r_ts),
@@ -956,7 +1086,7 @@ module lsbf_top #(
       .N_TAP (N_TAP)
   ) u_spreader (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n_spreader),
       .tx_rst         (tx_rst),
       .tx_en          (ctrl_tx_en),
       .s_tx_tvalid    (s_tx_tvalid),
@@ -979,7 +1109,7 @@ module lsbf_top #(
       .N_BEAM(N_BEAM)
   ) u_train_manual (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_n_train_manual),
       .ctl_rst         (ctl_rst),
       .ctrl_auto       (ctrl_auto),
       .cfg_train_en    (cfg_train_en),
@@ -1002,7 +1132,7 @@ module lsbf_top #(
       .N_TAP (N_TAP)
   ) u_correlator (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n_correlator),
       .load_pending     (load_pending),
       .load_soon        (load_soon),
       .load_done        (load_done),
@@ -1096,7 +1226,7 @@ module lsbf_top #(
       .N_TAP (N_TAP)
   ) u_coef_gen (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_n_coef_gen),
       .ctl_rst         (ctl_rst),
       .sol_valid       (sol_valid),
       .sol_beam        (sol_beam),
@@ -1145,7 +1275,7 @@ module lsbf_top #(
       .N_MAST(N_MAST)
   ) u_regs_nav (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n_regs_nav),
       .win_req        (win_req[`LSBF_WIN_NAV]),
       .win_we         (win_we),
       .win_addr       (win_addr),
@@ -1176,7 +1306,7 @@ module lsbf_top #(
       .N_MAST(N_MAST)
   ) u_geometry (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n_geometry),
       .ctl_rst        (ctl_rst),
       .ts_now         (now_geo),
       .s_nav_tvalid   (s_nav_tvalid),
@@ -1225,7 +1355,7 @@ module lsbf_top #(
       .N_BEAM(N_BEAM)
   ) u_regs_ho (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (rst_n_regs_ho),
       .win_req           (win_req[`LSBF_WIN_HO]),
       .win_we            (win_we),
       .win_addr          (win_addr),
@@ -1260,7 +1390,7 @@ module lsbf_top #(
       .N_MAST(N_MAST)
   ) u_handover (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (rst_n_handover),
       .ctl_rst            (ctl_rst),
       .ctrl_auto          (ctrl_auto),
       .ho_init            (ho_init),
@@ -1327,7 +1457,7 @@ module lsbf_top #(
       .N_BEAM(N_BEAM)
   ) u_tracker (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n_tracker),
       .ctl_rst        (ctl_rst),
       .ctrl_auto      (ctrl_auto),
       .cfg_trk_en     (cfg_trk_en),
@@ -1377,7 +1507,7 @@ module lsbf_top #(
       .N_BEAM(N_BEAM)
   ) u_solver (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_n_solver),
       .ctl_rst      (ctl_rst),
       .cfg_load     (cfg_load),
       .cfg_q_thresh (cfg_q_thresh),

@@ -6,3 +6,4 @@ dv/macros/fakeram7_2048x39.v
 dv/macros/fakeregfile_32x46.v
 dv/macros/fakeregfile_64x64.v
 dv/macros/fakeregfile_128x64.v
+dv/macros/BUFx12f_ASAP7_75t_R.v
