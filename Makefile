@@ -116,15 +116,17 @@ synth-unit:
 	$(SYNTH_RUN) $(UNIT) $(RTL_LIST) syn/lsbf_unit.sdc $(BUILD)/synth-$(UNIT) 2>&1 | tee $(BUILD)/synth-$(UNIT)/synth.log
 	$(SYNTH_SUMMARY) --unit $(BUILD)/synth-$(UNIT)/synth.log
 
-# Layout of each top-level unit on its own, outside CI: the units under about 40,000 cells at
-# the default sizes, the larger ones at a reduced size. Each is synthesized, placed and routed at
-# both corners, reported and proved equal to its RTL.
+# Layout of each top-level unit on its own, and of the beam NCO that the top level places once per
+# beam, outside CI: those under about 40,000 cells at the default sizes, the larger ones at a
+# reduced size. Each is synthesized, placed and routed at both corners, reported and proved equal
+# to its RTL. The reset buffers and the selections between units in the top level itself are timed
+# only in the stitched synthesis.
 PNR_DIR = $(BUILD)/pnr
 PNR_JOBS ?= 2
 PNR_CORES ?= 2
 PNR_DEFAULT = lsbf_timebase lsbf_handover lsbf_beam_out lsbf_beam_state lsbf_train_manual \
 	lsbf_axil_slave lsbf_regs_ho lsbf_regs_nav lsbf_regs_adapt lsbf_regs lsbf_tracker lsbf_rotator \
-	lsbf_sequencer
+	lsbf_sequencer lsbf_nco
 PNR_REDUCED = lsbf_coef_bank lsbf_ingest lsbf_combiner lsbf_spreader lsbf_coef_gen lsbf_geometry \
 	lsbf_correlator lsbf_solver
 PNR_REDUCED_SIZE ?= N_ELEM=4 N_BEAM=1 N_TAP=1 N_MAST=16
@@ -176,6 +178,8 @@ $(PNR_DIR)/%/equiv.log: $(PNR_DIR)/%/report.log
 GATES_SIZE ?= N_ELEM=4 N_BEAM=1 N_TAP=1 N_MAST=16
 GATES_TEST ?= ctl_regs:118
 GATES_DIR = $(BUILD)/gates
+# The RAM macros' models; the library cells that the RTL places come with the kit's cell models
+GATES_MACROS = $(filter-out %_ASAP7_75t_R.v,$(shell cat $(MACRO_LIST)))
 GATES_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
@@ -183,7 +187,7 @@ gates: $(GATES_DIR)/synth/done
 	awk -v sizes="$(GATES_SIZE)" '{ print } !done && /\);$$/ { count = split(sizes, items, " "); \
 	  for (i = 1; i <= count; i++) { split(items[i], pair, "="); print "  parameter " pair[1] " = " pair[2] ";" } \
 	  done = 1 }' $(GATES_DIR)/synth/lsbf_top.v > $(GATES_DIR)/lsbf_top.v
-	printf '%s\n' +incdir+rtl $(GATES_DIR)/lsbf_top.v $(GATES_CELLS) "-f $(MACRO_LIST)" > $(GATES_DIR)/gates.f
+	printf '%s\n' +incdir+rtl $(GATES_DIR)/lsbf_top.v $(GATES_CELLS) $(GATES_MACROS) > $(GATES_DIR)/gates.f
 	{ echo +define+LSBF_NETLIST; grep -v sva.f $(TB_LIST); } > $(GATES_DIR)/tb.f
 	$(PYTHON) dv/run_tests.py --jobs 1 --build $(GATES_DIR)/tests --sim "$(SIM_RUN) $(SIM_GATES)" --rinit "" \
 	  --rtl $(GATES_DIR)/gates.f --tb $(GATES_DIR)/tb.f $(GATES_TEST)
