@@ -495,10 +495,10 @@ module lsbf_top #(
   assign req_epoch[`LSBF_SRC_SW] = sw_req_epoch;
   assign req_epoch[`LSBF_SRC_HO] = ho_req_epoch;
 
-  // Each unit takes its reset from a buffer cell of its own. The reset port's
-  // net then carries one known load per unit instead of the first reset
-  // buffers of every unit, which synthesis of the top level cannot see while
-  // the units are built apart.
+  // Give each unit a reset buffer cell of its own. The reset port's net then
+  // carries one known load per unit instead of the first reset buffers of
+  // every unit, which synthesis of the top level cannot see while the units
+  // are built apart.
   wire rst_n_timebase;
   wire rst_n_axil;
   wire rst_n_regs;
