@@ -126,7 +126,7 @@ def main():
     parser.add_argument("--sim", default="")
     parser.add_argument("--verilated", help="folder of Verilator benches, one per area and parameter set")
     parser.add_argument("--rinit", required=True)
-    parser.add_argument("--rtl", default="rtl/lsbf.f")
+    parser.add_argument("--rtl", default="dv/sim.f")
     parser.add_argument("--tb", default="dv/tb.f")
     parser.add_argument("--lists", default=os.path.join(ROOT, "dv/tests/*.list"))
     parser.add_argument("--wall-limit", type=int, default=WALL_LIMIT_S,
