@@ -625,6 +625,7 @@ module lsbf_top #(
       .rst_n_in (rst_n),
       .rst_n_out(rst_n_solver)
   );
+
   lsbf_timebase u_timebase (
       .clk           (clk),
       .rst_n         (rst_n_timebase),
