@@ -67,8 +67,8 @@ Targets not met
 ---------------
 
 The dual-polarized default build does not exist yet (see Features not built
-yet), so none of its targets is measured. Two targets of the default
-build are missed.
+yet), so none of its targets is measured. One target of the default build
+is missed.
 
 .. list-table::
    :header-rows: 1
@@ -89,27 +89,6 @@ build are missed.
        192 scenarios that miss are listed in ``dv/sinr/known.txt``, each
        printed as a known failure, and ``make sinr`` in CI runs 24 of
        them (3 within 0.5 dB).
-   * - Clock, 400 MHz in synthesis of the default build (``make synth``)
-     - Missed on the reset. ``rst_n`` is timed from the block's port with
-       its input delay of 600 ps, and the paths from it miss by up to
-       1,164.4 ps at 53,354 of the 591,008 endpoints of the stitched netlist,
-       the registers' configuration words first. The top level is
-       synthesized with the units as black boxes, so it cannot see the load
-       behind their reset pins, and one buffer of its own drives about 530
-       of the units' first reset buffers (900 ps, with a slew of 1.9 ns that
-       slows every stage after it). Every other path meets, with +6.1 ps of
-       worst setup slack from the ingest lane's output register into a
-       combiner multiplier. Each unit alone meets with ``rst_n`` at its port
-       900 ps after the edge, which leaves 300 ps for the reset's buffers of
-       the top level, and every unit's layout meets that arrival too. A
-       buffer tree of the whole top level is built only by a layout of the
-       whole top level, which has not been made. Two runs before this one
-       missed the same way: without buffer trees in the units
-       (-999.2 ps at 50,225 endpoints), and with them on the RTL before the
-       NCO's frequency step was rebuilt (-1,084.0 ps at 22,717 endpoints,
-       and -6.8 ps on the NCO without the reset). The remedy that stays in
-       the RTL is a register stage on the reset, with the port-level cycle
-       counts of the interface specification moved by its cycle.
 
 Targets with little margin
 --------------------------
@@ -152,16 +131,20 @@ Targets with little margin
 Checks not run yet
 ------------------
 
-Layout (``make pnr``) takes each top-level unit on its own, never the whole
-top level, and lays out the eight largest units only at the smallest build of
-the sweep, so the paths between units and the default sizes of those units
-are timed only in synthesis, for setup alone. Hold between units is not
-timed. Each unit holds its outputs 50 ps past the edge at its clock pin and
-accepts input changes from the edge on, so it is met while the clock pins
-of two units that share a net differ by 50 ps or less, and each unit's
-layout is timed with ``rst_n`` at its port 900 ps after the edge. A layout
-of the whole top level must meet both. Equivalence is proved for each routed
-unit at its layout size. No DRC beyond the router's own check and no LVS were run.
+Layout (``make pnr``) takes each top-level unit and the beam NCO on its own,
+never the whole top level, and lays out the eight largest units only at the
+smallest build of the sweep. The top level's 21 reset buffers and its
+selections between units are in no layout. They, the paths between units and
+the default sizes of the eight largest units are timed only in synthesis, for
+setup alone. Hold between units is not timed. Each unit holds its outputs
+50 ps past the edge at its clock pin and accepts input changes from the edge
+on, so hold is met while the clock pins of two units that share a net differ
+by 50 ps or less. Each layout is timed with ``rst_n`` at its port 900 ps after
+the edge, and in the stitched timing the reset leaves the units' buffer cells
+XXX-FIGURE(rst-arrival-min) to XXX-FIGURE(rst-arrival-max) ps after the edge,
+with ideal clocks and estimated wires. A layout of the whole top level must
+keep both the skew and the arrival. Equivalence is proved for each routed
+layout at its size. No DRC beyond the router's own check and no LVS were run.
 The gate-level run (``make gates``) takes one listed test and the reset from
 unknown state, both at the smallest build, and the bound monitors of the
 sequencer, generator and beam state find no module to bind to in the flat
@@ -786,25 +769,29 @@ Weaknesses
        is synthesized against the unit constraints (every port at 250 ps,
        ``rst_n`` at 900 ps, and a 300 ps setup margin), the top level around
        them with the units as black boxes, and the stitched netlist
-       (3,366,510 cells, 586,776 registers, 538,706 um2) is timed whole with
-       ideal clocks at the slow corner, against 2,500 ps. Synthesis builds
-       each unit's own reset tree, but the top level sees the units' reset
-       pins without their load, so a single buffer drives about 530 of the
-       units' first reset buffers, and the paths from ``rst_n`` miss by up to
-       1,164.4 ps at 53,354 of the 591,008 endpoints (see Targets not met).
-       Without them the worst setup slack is +6.1 ps, from the ingest lane's
-       output register into a combiner multiplier. The largest unit run took
-       2,857 MB and the stitched timing 3,612 MB. Two things
-       part the stitched slack from a unit's own. A path with logic on both
-       sides of a unit port gets less than the 250 ps that each side
-       assumed, and the stitched timing estimates every wire from the area
-       of the whole design, which lengthens the short wires inside a unit.
-       Neither figure includes the buffers and sizes that layout adds, and
-       hold is timed only in layout. The stitched timing's search for races
-       at clock, gate and asynchronous control pins did not complete, so
-       that search gives no verdict. The table gives the worst endpoint of
-       each unit, in its own run and in the stitched timing, and marks the
-       stitched figures that a path from ``rst_n`` takes below zero.
+       (XXX-FIGURE(stitched-cells) cells, XXX-FIGURE(stitched-registers)
+       registers, XXX-FIGURE(stitched-area) um2) is timed whole with ideal
+       clocks at the slow corner, against 2,500 ps. Synthesis of each unit
+       builds the reset tree behind the unit's reset buffer, and synthesis of
+       the top level builds the tree from ``rst_n`` to the 21 buffers and
+       the beam NCOs. Every path meets. The worst setup slack is
+       XXX-FIGURE(stitched-wns) ps (XXX-FIGURE(stitched-wns-path)), and no
+       endpoint of XXX-FIGURE(stitched-endpoints) fails. The worst path from
+       ``rst_n`` has XXX-FIGURE(stitched-rst-wns) ps of slack (into
+       XXX-FIGURE(stitched-rst-wns-unit)), and the reset leaves the units'
+       buffer cells XXX-FIGURE(rst-arrival-min) to
+       XXX-FIGURE(rst-arrival-max) ps after the edge, within the 900 ps that
+       each unit is built for. The largest unit run took 2,857 MB and the
+       stitched timing XXX-FIGURE(stitched-memory) MB. Two things part the
+       stitched slack from a unit's own. A path with logic on both sides of
+       a unit port gets less than the 250 ps that each side assumed, and the
+       stitched timing estimates every wire from the area of the whole
+       design, which lengthens the short wires inside a unit. Neither figure
+       includes the buffers and sizes that layout adds, and hold is timed
+       only in layout. The stitched timing's search for races at clock, gate
+       and asynchronous control pins did not complete, so that search gives
+       no verdict. The table gives the worst endpoint of each unit, in its
+       own run and in the stitched timing.
 
        .. list-table::
           :header-rows: 1
@@ -818,112 +805,112 @@ Weaknesses
             - 522
             - 82
             - +1068.5
-            - +57.3
+            - XXX-FIGURE(stitched-axil)
           * - registers
             - 15,073
             - 2,017
             - +545.7
-            - -1164.4 (reset)
+            - XXX-FIGURE(stitched-regs)
           * - sequencer
             - 30,774
             - 4,223
             - +379.2
-            - -999.3 (reset)
+            - XXX-FIGURE(stitched-sequencer)
           * - ingest
             - 76,511
             - 11,688
             - +280.0
-            - -183.3 (reset)
+            - XXX-FIGURE(stitched-ingest)
           * - beam state
             - 299
             - 40
             - +1264.8
-            - -814.6 (reset)
+            - XXX-FIGURE(stitched-beam-state)
           * - adaptive-loop registers
             - 6,458
             - 866
             - +1023.2
-            - +309.0
+            - XXX-FIGURE(stitched-regs-adapt)
           * - navigation registers
             - 945
             - 136
             - +1263.5
-            - -184.2 (reset)
+            - XXX-FIGURE(stitched-regs-nav)
           * - handover registers
             - 713
             - 114
             - +1069.4
-            - -461.7 (reset)
+            - XXX-FIGURE(stitched-regs-ho)
           * - geometry
             - 69,327
             - 12,267
             - +217.5
-            - -911.6 (reset)
+            - XXX-FIGURE(stitched-geometry)
           * - correlator
             - 906,370
             - 150,769
             - +69.7
-            - -348.2 (reset)
+            - XXX-FIGURE(stitched-correlator)
           * - generator
             - 38,406
             - 6,455
             - +234.5
-            - -614.3 (reset)
+            - XXX-FIGURE(stitched-coef-gen)
           * - time base
             - 3,433
             - 441
             - +538.2
-            - -77.3 (reset)
+            - XXX-FIGURE(stitched-timebase)
           * - coefficient banks
             - 89,551
             - 14,742
             - +416.4
-            - -917.0 (reset)
+            - XXX-FIGURE(stitched-coef-bank)
           * - beam output
             - 2,392
             - 430
             - +1264.6
-            - +277.7
+            - XXX-FIGURE(stitched-beam-out)
           * - handover
             - 6,509
             - 948
             - +137.2
-            - -899.9 (reset)
+            - XXX-FIGURE(stitched-handover)
           * - tracker
             - 14,289
             - 2,163
             - +173.6
-            - -1085.4 (reset)
+            - XXX-FIGURE(stitched-tracker)
           * - solver
             - 442,069
             - 77,481
             - +106.4
-            - -749.9 (reset)
+            - XXX-FIGURE(stitched-solver)
           * - manual training timer
             - 900
             - 143
             - +301.6
-            - +19.1
+            - XXX-FIGURE(stitched-train-manual)
           * - rotator
             - 17,797
             - 2,758
             - +428.2
-            - +290.2
+            - XXX-FIGURE(stitched-rotator)
           * - combiner
             - 657,624
             - 100,858
             - +127.5
-            - +6.1
+            - XXX-FIGURE(stitched-combiner)
           * - spreader
             - 964,424
             - 145,763
             - +42.2
-            - -201.5 (reset)
+            - XXX-FIGURE(stitched-spreader)
           * - top level
-            - 22,145
-            - 4,323
-            - +224.0
-            - -160.2 (reset)
+            - XXX-FIGURE(synth-top-cells)
+            - XXX-FIGURE(synth-top-area)
+            - XXX-FIGURE(synth-top-own)
+            - XXX-FIGURE(stitched-top)
    * - Equivalence over unknown reads
      - In seven routed units (AXI4-Lite slave, handover scheduler, tracker,
        generator, geometry, correlator and solver) the RTL reads an array
@@ -939,7 +926,8 @@ Weaknesses
      - At the fast (BC) corner the timer does not use the arcs of the XOR2
        and XNOR2 cells whose sense depends on the other input, because the
        slow library that it links against lacks them. The other arcs of
-       those cells are timed. Hold at BC has at least 12.2 ps in every unit.
+       those cells are timed. Hold at BC has at least
+       XXX-FIGURE(pnr-bc-hold) ps in every layout.
    * - Geometry saturation beyond the stated ranges
      - The interface specification has values beyond a field's range
        saturate, and the predictor does not do so in three cases, all

@@ -14,12 +14,19 @@ of several elements, beams or sources are flattened, element ``k`` in slice
 half. Widths, latencies and codes are the macros of ``lsbf_defs.vh``.
 
 ``rst_n`` reaches every unit without a register, because one cycle of it
-low must reset the whole block. Each unit is laid out for ``rst_n`` at its
-port 900 ps after the clock edge, which leaves 300 ps for the reset's
-buffers at the top level after the block's input delay of 600 ps. Each unit
-holds its outputs at least 50 ps past the edge at its clock pin and accepts
-changes of its inputs from the edge on, so the clock pins of two units that
-share a net may differ by up to 50 ps.
+low must reset the whole block. The top level drives the reset of each of its
+21 units through a buffer cell of its own (``lsbf_rst_buf``), and synthesis
+of each unit builds the buffer tree behind that cell. The top level is synthesized with the units
+as black boxes and cannot see the load behind their reset pins, so the cell
+is kept through synthesis to give the port's net one known load per unit.
+The beam NCOs are part of the top level's own logic and take ``rst_n`` from
+the tree that its synthesis builds. Each unit and the NCO are laid out for
+``rst_n`` at their port 900 ps after the clock edge, which leaves 300 ps for
+the top level's buffers after the block's input delay of 600 ps.
+
+Each unit holds its outputs at least 50 ps past the edge at its clock pin and
+accepts changes of its inputs from the edge on, so the clock pins of two units
+that share a net may differ by up to 50 ps.
 
 A cycle is named by ``now`` in that cycle. A sample tagged ``t`` is in the
 output register of the stage at position ``P`` in the cycle ``t + P``.
@@ -62,7 +69,9 @@ Units
    * - Module
      - Job
    * - ``lsbf_top``
-     - ports, unit instances, soft reset fan-out
+     - ports, unit instances, reset buffers, soft reset fan-out
+   * - ``lsbf_rst_buf``
+     - kept ``BUFx12f_ASAP7_75t_R`` cell that drives one unit's ``rst_n``
    * - ``lsbf_timebase``
      - ``now``, one registered copy of it with its epoch per consumer, frame
        boundaries, armed timestamp load

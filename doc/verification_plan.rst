@@ -298,6 +298,13 @@ from the same rules, judges both generated banks against the generator's
 steering rules from their read-back, and checks every ``m_beam`` sample
 after the two shadows are swapped in.
 
+Each unit takes ``rst_n`` through a buffer cell of the ASAP7 library (see the
+microarchitecture, Conventions). The simulators run the cell from its
+behavioural model in ``dv/macros``, and the gate-level run (``make gates``)
+from the kit's own cell model. The cell adds no register, and
+``ctl_rst_pulse`` checks that one cycle of ``rst_n`` low in traffic still
+resets the whole block.
+
 Adaptive loop, transmit and navigation tests
 --------------------------------------------
 
