@@ -141,7 +141,8 @@ setup alone. Hold between units is not timed. Each unit holds its outputs
 on, so hold is met while the clock pins of two units that share a net differ
 by 50 ps or less. Each layout is timed with ``rst_n`` at its port 900 ps after
 the edge, and in the stitched timing the reset leaves the units' buffer cells
-XXX-FIGURE(rst-arrival-min) to XXX-FIGURE(rst-arrival-max) ps after the edge,
+852 ps and 878 ps after the edge in the two paths read (handover and adaptive
+registers),
 with ideal clocks and estimated wires. A layout of the whole top level must
 keep both the skew and the arrival. Equivalence is proved for each routed
 layout at its size. No DRC beyond the router's own check and no LVS were run.
@@ -769,20 +770,20 @@ Weaknesses
        is synthesized against the unit constraints (every port at 250 ps,
        ``rst_n`` at 900 ps, and a 300 ps setup margin), the top level around
        them with the units as black boxes, and the stitched netlist
-       (XXX-FIGURE(stitched-cells) cells, XXX-FIGURE(stitched-registers)
-       registers, XXX-FIGURE(stitched-area) um2) is timed whole with ideal
+       (3,366,508 cells, 586,776
+       registers, 538,709 um2) is timed whole with ideal
        clocks at the slow corner, against 2,500 ps. Synthesis of each unit
        builds the reset tree behind the unit's reset buffer, and synthesis of
        the top level builds the tree from ``rst_n`` to the 21 buffers and
        the beam NCOs. Every path meets. The worst setup slack is
-       XXX-FIGURE(stitched-wns) ps (XXX-FIGURE(stitched-wns-path)), and no
-       endpoint of XXX-FIGURE(stitched-endpoints) fails. The worst path from
-       ``rst_n`` has XXX-FIGURE(stitched-rst-wns) ps of slack (into
-       XXX-FIGURE(stitched-rst-wns-unit)), and the reset leaves the units'
-       buffer cells XXX-FIGURE(rst-arrival-min) to
-       XXX-FIGURE(rst-arrival-max) ps after the edge, within the 900 ps that
+       +6.1 ps (from the ingest lane's output register into a combiner multiplier), and no
+       endpoint of 591,008 fails. The worst path from
+       ``rst_n`` has +91.7 ps of slack (into
+       the handover unit's early-commit register), and the reset leaves the units'
+       buffer cells 852 ps (handover) and 878 ps (adaptive registers) after
+       the edge in the two paths read, within the 900 ps that
        each unit is built for. The largest unit run took 2,857 MB and the
-       stitched timing XXX-FIGURE(stitched-memory) MB. Two things part the
+       stitched timing 3,760 MB. Two things part the
        stitched slack from a unit's own. A path with logic on both sides of
        a unit port gets less than the 250 ps that each side assumed, and the
        stitched timing estimates every wire from the area of the whole
@@ -805,112 +806,112 @@ Weaknesses
             - 522
             - 82
             - +1068.5
-            - XXX-FIGURE(stitched-axil)
+            - +1022.0
           * - registers
             - 15,073
             - 2,017
             - +545.7
-            - XXX-FIGURE(stitched-regs)
+            - +313.8
           * - sequencer
             - 30,774
             - 4,223
             - +379.2
-            - XXX-FIGURE(stitched-sequencer)
+            - +72.0
           * - ingest
             - 76,511
             - 11,688
             - +280.0
-            - XXX-FIGURE(stitched-ingest)
+            - +149.7
           * - beam state
             - 299
             - 40
             - +1264.8
-            - XXX-FIGURE(stitched-beam-state)
+            - +391.6
           * - adaptive-loop registers
             - 6,458
             - 866
             - +1023.2
-            - XXX-FIGURE(stitched-regs-adapt)
+            - +943.2
           * - navigation registers
             - 945
             - 136
             - +1263.5
-            - XXX-FIGURE(stitched-regs-nav)
+            - +1082.1
           * - handover registers
             - 713
             - 114
             - +1069.4
-            - XXX-FIGURE(stitched-regs-ho)
+            - +988.8
           * - geometry
             - 69,327
             - 12,267
             - +217.5
-            - XXX-FIGURE(stitched-geometry)
+            - +121.8
           * - correlator
             - 906,370
             - 150,769
             - +69.7
-            - XXX-FIGURE(stitched-correlator)
+            - +69.7
           * - generator
             - 38,406
             - 6,455
             - +234.5
-            - XXX-FIGURE(stitched-coef-gen)
+            - +70.2
           * - time base
             - 3,433
             - 441
             - +538.2
-            - XXX-FIGURE(stitched-timebase)
+            - +381.1
           * - coefficient banks
             - 89,551
             - 14,742
             - +416.4
-            - XXX-FIGURE(stitched-coef-bank)
+            - +360.2
           * - beam output
             - 2,392
             - 430
             - +1264.6
-            - XXX-FIGURE(stitched-beam-out)
+            - +1238.3
           * - handover
             - 6,509
             - 948
             - +137.2
-            - XXX-FIGURE(stitched-handover)
+            - +19.3
           * - tracker
             - 14,289
             - 2,163
             - +173.6
-            - XXX-FIGURE(stitched-tracker)
+            - +41.4
           * - solver
             - 442,069
             - 77,481
             - +106.4
-            - XXX-FIGURE(stitched-solver)
+            - +73.4
           * - manual training timer
             - 900
             - 143
             - +301.6
-            - XXX-FIGURE(stitched-train-manual)
+            - +42.7
           * - rotator
             - 17,797
             - 2,758
             - +428.2
-            - XXX-FIGURE(stitched-rotator)
+            - +290.2
           * - combiner
             - 657,624
             - 100,858
             - +127.5
-            - XXX-FIGURE(stitched-combiner)
+            - +6.1
           * - spreader
             - 964,424
             - 145,763
             - +42.2
-            - XXX-FIGURE(stitched-spreader)
+            - +42.2
           * - top level
-            - XXX-FIGURE(synth-top-cells)
-            - XXX-FIGURE(synth-top-area)
-            - XXX-FIGURE(synth-top-own)
-            - XXX-FIGURE(stitched-top)
+            - 22143
+            - 4326
+            - +229.1
+            - +87.4
    * - Equivalence over unknown reads
      - In seven routed units (AXI4-Lite slave, handover scheduler, tracker,
        generator, geometry, correlator and solver) the RTL reads an array
@@ -927,7 +928,7 @@ Weaknesses
        and XNOR2 cells whose sense depends on the other input, because the
        slow library that it links against lacks them. The other arcs of
        those cells are timed. Hold at BC has at least
-       XXX-FIGURE(pnr-bc-hold) ps in every layout.
+       +8.5 ps in every layout.
    * - Geometry saturation beyond the stated ranges
      - The interface specification has values beyond a field's range
        saturate, and the predictor does not do so in three cases, all

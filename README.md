@@ -100,14 +100,19 @@ page in `tools/`.
 | The same at `N_ELEM` 32 | 12,800 cycles or fewer | 11,589 cycles | `make test` (`adapt_train` with `N_ELEM=32`) |
 | Solver alone, four beams, first result request to last result | | 4,382 (N=4), 7,764 (N=16), 7,558 (N=23), 10,380 (N=32) cycles | `make units` (solver `interleave`) |
 | Output SINR against a float64 MVDR of signal-free rows (raw rows read back less the mast at its true delay and carrier phase), both on the true covariance | within 0.5 dB on 95% of 200 scenarios | missed: 8 of 200; loss against the clairvoyant optimum 10.9 dB mean and 30.1 dB worst (reference 0.87 dB and 7.4 dB) | `make sinr-full` (CI runs 24 with `make sinr`, 3 within 0.5 dB, the misses listed as known failures) |
-| Clock, ASAP7 slow corner, default build, ideal clocks, stitched netlist with wires estimated over the whole design | 400 MHz | met at every one of XXX-FIGURE(stitched-endpoints) endpoints, worst setup slack XXX-FIGURE(stitched-wns) ps (XXX-FIGURE(stitched-wns-path)), and XXX-FIGURE(stitched-rst-wns) ps on the paths from `rst_n` (into XXX-FIGURE(stitched-rst-wns-unit)) | `make synth` |
-| Size, default build | | XXX-FIGURE(stitched-cells) cells, XXX-FIGURE(stitched-registers) registers, XXX-FIGURE(stitched-area) um2 (the stitched netlist) | `make synth` |
-| Layout of each top-level unit and of the beam NCO on its own, ASAP7, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | XXX-FIGURE(pnr-clean-count) of 22 layouts with every net routed and no DRC violation, worst setup slack XXX-FIGURE(pnr-wc-setup) ps (XXX-FIGURE(pnr-wc-setup-unit), WC), worst hold slack XXX-FIGURE(pnr-bc-hold) ps (XXX-FIGURE(pnr-bc-hold-unit), BC) | `make pnr` |
-| Equivalence of each routed layout with its RTL at the layout's sizes | proved | XXX-FIGURE(pnr-proved-count) of 22 proved equal (reads past an array's end are left unknown in the reference, see the known issues) | `make pnr` |
+| Clock, ASAP7 slow corner, default build, ideal clocks, stitched netlist with wires estimated over the whole design | 400 MHz | met at every one of 591,008 endpoints, worst setup slack +6.1 ps (from the ingest lane's output register into a combiner multiplier), and +91.7 ps on the paths from `rst_n` (into the handover unit's early-commit register) | `make synth` |
+| Size, default build | | 3,366,508 cells, 586,776 registers, 538,709 um2 (the stitched netlist) | `make synth` |
+| Layout of each top-level unit and of the beam NCO on its own, ASAP7, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 22 of 22 layouts pass, with every net routed and no DRC violation, worst setup slack +130.5 ps (correlator, WC), worst hold slack +8.5 ps (navigation registers, BC) | `make pnr` |
+| Equivalence of each routed layout with its RTL at the layout's sizes | proved | 22 of 22 proved equal (reads past an array's end are left unknown in the reference, see the known issues) | `make pnr` |
 | Gate level, synthesized top level at `N_ELEM` 4, `N_BEAM` 1, `N_TAP` 1, `N_MAST` 16, cell models without timing | one top-level test passes; every control output known after reset from unknown state | `ctl_regs` passed all 6,476 checks on the 417,893-cell netlist, and every control output was known in the 64 cycles after reset | `make gates` |
 | Line and branch coverage of the RTL, each point once in the source over the builds of the run | 90% of lines and 90% of branches, every cover point of the verification plan hit | 98.8% of lines and 97.9% of branches; 95.6% and 94.8% counted in each instance of the default build; 26 of 26 cover points hit | `make coverage` |
 | Deliberate one-line faults | 30 drawn across the units, and two in each file that a later change touched | 136 rows: 101 caught by their recorded test, 22 proved equivalent, 9 whose line is gone, 2 waived and 2 that survive (known issues) | `make mutants` |
 | Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 11.46 Hz rms over 905 points in the default build (frames of 1 ms, 5 ms window at closest approach, seed 351, the mast sending its training sequences at 0 dB, reset `TRAIN_SPACING`); 14.68 Hz rms in the reduced build (4 elements, 3 beams, 1 tap, frames of 80,000 samples, 24 frames before the window) | `make test` (`nav_mast_pass`), `make test-long` (`nav_mast_pass_long`) |
+
+The synthesis and layout figures come from `make synth` and `make pnr` in a
+clean clone of the RTL before its last two changes, which touch only comments
+and a blank line of the top level and the reset buffer. No unit's RTL changed
+after those runs.
 
 `make pnr` lays out each top-level unit and the beam NCO on its own from one
 configuration and one set of unit constraints (`syn/`). Every port but the
@@ -116,8 +121,8 @@ clock edge on, and each output must hold 50 ps past it, which leaves 50 ps of
 skew between the clock pins of two units. `rst_n` arrives at each unit's port
 900 ps after the edge, the block's input delay of 600 ps and 300 ps for the
 top level's buffers. In the stitched timing the reset leaves the units' buffer
-cells XXX-FIGURE(rst-arrival-min) to XXX-FIGURE(rst-arrival-max) ps after the
-edge, and a layout of the top level must keep it within 900 ps. Only the top
+cells 852 ps after the edge in the handover unit's worst reset path and
+878 ps in the adaptive registers' (the two paths read), and a layout of the top level must keep it within 900 ps. Only the top
 level's 21 reset buffers and its selections between units are in no layout.
 The 14 blocks under about 40,000 cells run at the default sizes: time base,
 AXI4-Lite slave, registers, adaptive-loop, navigation and handover registers,
