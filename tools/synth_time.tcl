@@ -69,8 +69,8 @@ puts "synth: critical paths"
 report_checks -path_delay max -group_path_count 10 -format end -digits 1
 report_checks -path_count 1 -digits 1
 
-# Time the rest apart from the reset port, whose buffers between the units only a layout of the
-# whole top level builds
+# Time the rest apart from the reset port as well, so that a path from the reset cannot hide the
+# worst of the others
 puts "synth: paths not from rst_n"
 set_false_path -from [get_ports rst_n]
 report_worst_slack -max -digits 1

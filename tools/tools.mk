@@ -10,7 +10,7 @@ SIM_RINIT ?= --two-state=random:{seed} --two-state-module lsbf_top
 SIM_RINIT_UNIT ?= --two-state=random:{seed} --two-state-module MODULE
 
 # Structural checks: latches, loops, undriven and multiply driven nets
-# RAM macros are black boxes, declared by their simulation models
+# RAM macros and the library cells that the RTL places are black boxes, declared by their models
 ELAB_RUN = gatesyn lint --top lsbf_top --rules chip --no-latches $(foreach macro,$(MACROS),--blackbox $(macro))
 
 # Synthesis script and command
