@@ -131,6 +131,11 @@ Targets with little margin
 Checks not run yet
 ------------------
 
+No deliberate faults were drawn in the reset buffer wrapper or in the top
+level's new reset connections. The wrapper holds one cell and no logic, and
+each connection is a port of the top level, so a fault there would be a
+changed wire that no row of the fault table covers yet.
+
 Layout (``make pnr``) takes each top-level unit and the beam NCO on its own,
 never the whole top level, and lays out the eight largest units only at the
 smallest build of the sweep. The top level's 21 reset buffers and its
