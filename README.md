@@ -104,7 +104,7 @@ page in `tools/`.
 | Size, default build | | 3,366,508 cells, 586,776 registers, 538,709 um2 (the stitched netlist) | `make synth` |
 | Layout of each top-level unit and of the beam NCO on its own, ASAP7, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack | 22 of 22 layouts pass, with every net routed and no DRC violation, worst setup slack +130.5 ps (correlator, WC), worst hold slack +8.5 ps (navigation registers, BC) | `make pnr` |
 | Equivalence of each routed layout with its RTL at the layout's sizes | proved | 22 of 22 proved equal (reads past an array's end are left unknown in the reference, see the known issues) | `make pnr` |
-| Gate level, synthesized top level at `N_ELEM` 4, `N_BEAM` 1, `N_TAP` 1, `N_MAST` 16, cell models without timing | one top-level test passes; every control output known after reset from unknown state | `ctl_regs` passed all 6,476 checks on the 417,893-cell netlist, and every control output was known in the 64 cycles after reset | `make gates` |
+| Gate level, synthesized top level at `N_ELEM` 4, `N_BEAM` 1, `N_TAP` 1, `N_MAST` 16, cell models without timing | one top-level test passes; every control output known after reset from unknown state | `ctl_regs` passed all 6,476 checks on the 440,600-cell netlist (with the reset buffer cells), and every control output was known in the 64 cycles after reset | `make gates` |
 | Line and branch coverage of the RTL, each point once in the source over the builds of the run | 90% of lines and 90% of branches, every cover point of the verification plan hit | 98.8% of lines and 97.9% of branches; 95.6% and 94.8% counted in each instance of the default build; 26 of 26 cover points hit | `make coverage` |
 | Deliberate one-line faults | 30 drawn across the units, and two in each file that a later change touched | 136 rows: 101 caught by their recorded test, 22 proved equivalent, 9 whose line is gone, 2 waived and 2 that survive (known issues) | `make mutants` |
 | Residual frequency error through zero Doppler at 176 kHz/s, 0 dB element SNR | 50 Hz rms or less | 11.46 Hz rms over 905 points in the default build (frames of 1 ms, 5 ms window at closest approach, seed 351, the mast sending its training sequences at 0 dB, reset `TRAIN_SPACING`); 14.68 Hz rms in the reduced build (4 elements, 3 beams, 1 tap, frames of 80,000 samples, 24 frames before the window) | `make test` (`nav_mast_pass`), `make test-long` (`nav_mast_pass_long`) |
